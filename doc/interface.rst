@@ -1,0 +1,251 @@
+Interface specification
+=======================
+
+Ouessant-RC has one clock, ``clk`` at 333.33 MHz, for the ADC input, the
+register bus and the stream alike, and one active-low asynchronous reset.
+Every input is sampled on the rising edge of ``clk``. This page gives what
+is seen at the ports and in the registers. The bit-exact datapath and its
+latencies are in the datapath specification (datapath.rst).
+
+Ports
+-----
+
+``ous_1r`` has the ports below. ``ous_2r`` has the same ports except that
+``adc_data`` is replaced by ``adc0_data`` and ``adc1_data``, one per reader,
+with the same format.
+
+================ ===== ====== ===============================================
+port             dir   width  description
+================ ===== ====== ===============================================
+clk              in    1      clock, 333.33 MHz
+rst_n            in    1      asynchronous reset, active low
+adc_data         in    48     ADC beat, lane i in bits [6i+5:6i], 6-bit
+                              two's complement, lane 0 oldest
+rd_gate          in    1      read gate
+zone_sel         in    4      zone select
+apb_psel         in    1      APB4 select
+apb_penable      in    1      APB4 enable
+apb_pwrite       in    1      APB4 write
+apb_paddr        in    12     APB4 byte address
+apb_pwdata       in    32     APB4 write data
+apb_pstrb        in    4      APB4 write strobes
+apb_pprot        in    3      APB4 protection, ignored
+apb_pready       out   1      APB4 ready
+apb_prdata       out   32     APB4 read data
+apb_pslverr      out   1      APB4 error
+axis_tvalid      out   1      stream valid
+axis_tready      in    1      stream ready
+axis_tdata       out   64     lane i sample in bits [8i+7:8i]
+axis_tuser       out   9      bit i: tentative bit of lane i; bit 8: bad
+axis_tkeep       out   8      lanes holding samples
+axis_tlast       out   1      last beat of a sector
+irq              out   1      interrupt, level, active high
+================ ===== ====== ===============================================
+
+ADC input
+---------
+
+A beat is taken on every rising edge. There is no valid signal and no
+backpressure.
+
+Read gate and zone select
+-------------------------
+
+``rd_gate`` and ``zone_sel`` are sampled with the ADC beat of the same cycle.
+A rise of the read gate starts a sector, and the sector holds the samples of
+the beats taken while the gate stays high. The zone is the one staged when
+the gate rises (see the zone table below). A change of ``zone_sel`` while the
+gate is high has no effect until the gate falls. A gate pulse of one cycle
+gives a sector of one beat (0 to 7 bauds).
+
+A rise while the staging is stale, while the staging copy runs, or while the
+staged zone is invalid opens a zone-error sector: ZONE_ERR is set, the
+sector is closed at once by an empty TLAST beat with the bad flag, and the
+rest of that gate pulse is ignored.
+
+Every rise of the read gate yields exactly one TLAST beat on the stream, in
+order, unless CLOSE_LOST is set.
+
+Stream output
+-------------
+
+The stream is AXI4-Stream. A beat transfers when ``axis_tvalid`` and
+``axis_tready`` are both high, and a beat on the port holds its content until
+it transfers. Samples are 8-bit two's complement in the order the bauds were
+taken, lane 0 first. Every beat except a sector's last has TKEEP 0xFF and
+TLAST 0. The last beat has TLAST 1 and TKEEP set for lanes 0 to r - 1, where
+r is the number of samples left (0 to 8); a sector with no samples left is
+closed by a beat with TKEEP 0. Lanes outside TKEEP carry 0 in TDATA and TUSER.
+TUSER[8] is the bad flag, meaningful on the TLAST beat and 0 elsewhere.
+
+The output FIFO holds 64 beats. When a beat is due and the FIFO is full the
+beat is dropped, OVERFLOW is set, and the rest of the sector is dropped and
+marked bad. The datapath specification gives the rules for pending closes.
+Samples are never dropped without OVERFLOW and the bad flag.
+
+Reset
+-----
+
+``rst_n`` is asserted asynchronously and released through a two-stage
+synchronizer, so the logic leaves reset on the second rising edge after
+``rst_n`` rises. While ``rst_n`` is low and until that edge:
+
+- ``apb_pready`` is low, so no APB transfer completes, and an access started
+  in the first cycle after ``rst_n`` rises waits and then completes normally;
+- ``axis_tvalid`` is low, ``axis_tlast`` and ``irq`` are low;
+- the read gate is ignored.
+
+Reset clears every register below to its reset value, empties the FIFO,
+drops any sector in flight without a TLAST beat, and marks the staging
+stale. The zone table RAM is not cleared, but every zone is invalid after
+reset. A read gate that is already high when reset ends counts as a rise,
+and it opens a zone-error sector because the staging is stale.
+
+APB
+---
+
+The slave follows APB4. An access takes a setup cycle and at least one
+access cycle. Register accesses have no wait state. A zone-table read has
+one wait state. While the staging copy runs, every access waits (PREADY low)
+until the copy ends, and then completes as it would have.
+
+The slave answers with PSLVERR, and with no effect and read data 0, for an
+unmapped or unaligned address, a write to a read-only register, and a
+write to the zone table with PSTRB other than 0xF. Register writes honour
+PSTRB byte by byte. PPROT is ignored.
+
+Register map
+------------
+
+============ ====== ===== ==================================================
+name         offset access description
+============ ====== ===== ==================================================
+ID           0x000  RO    0x4F550100
+CONFIG       0x004  RO    [1:0] reader count
+STATUS       0x008  W1C   sticky status bits (below)
+IRQ_EN       0x00C  RW    interrupt enables, one per STATUS bit
+ZONE_COMMIT  0x010  WO    [3:0] zone to commit; reads 0
+ZONE_ACTIVE  0x014  RO    [15:0] live bank of each zone
+ZONE_VALID   0x018  RO    [15:0] valid bit of each zone
+ZONE_INVAL   0x01C  WO    [15:0] write 1 to mark zones invalid; reads 0
+SEQ_STATUS   0x020  RO    sequencer state (below)
+SYNC_PATTERN 0x024  RW    32-bit sync pattern, bit 0 the last bit
+SYNC_CTRL    0x028  RW    [0] enable, [13:8] Hamming tolerance
+SYNC_WINDOW  0x02C  RW    [15:0] first baud, [31:16] length in bauds
+TA_CTRL      0x030  RW    [9:0] asperity threshold, [23:16] hangover beats
+DROPOUT_CTRL 0x034  RW    [13:0] dropout threshold, [23:16] beat count
+SYNC_INDEX   0x040  RO    [15:0] baud index of the mark's last bit
+SYNC_TIME    0x044  RO    [21:6] sample index, [5:0] mu (1/64 sample)
+SECTOR_INFO  0x048  RO    result of the last closed sector (below)
+SECTOR_COUNT 0x04C  RO    [15:0] TLAST beats written to the FIFO
+NCO_STEP     0x050  RO    [23:0] the NCO step register
+zone table   0x800  RW    shadow bank of zone z, word w at 0x800+128z+4w
+============ ====== ===== ==================================================
+
+Every register resets to 0 except ID and CONFIG. Bits not listed read 0
+and ignore writes.
+
+STATUS bits. Each is set by its event and cleared by writing 1. When an
+event and a clear meet in one cycle, the bit stays set. ``irq`` is the OR
+of STATUS AND IRQ_EN, registered, so it follows a change one cycle later.
+
+=== =========== =============================================================
+bit name        set when
+=== =========== =============================================================
+0   SECTOR_DONE a TLAST beat is written into the FIFO
+1   SYNC_FOUND  a sync mark is accepted
+2   SYNC_MISS   a sector ends or its window closes with no mark
+3   ACQ_FAIL    acquisition fails
+4   ZONE_ERR    a read gate rises on a stale, loading or invalid zone
+5   OVERFLOW    a due beat or close meets a full FIFO
+6   CLOSE_LOST  a close is lost because 255 are already pending
+7   STEP_SAT    the NCO step is clamped to its legal range
+8   HOLD        hold is asserted on an active beat
+9   COPY_DONE   a staging copy completes
+=== =========== =============================================================
+
+SEQ_STATUS fields: [3:0] staged zone, [4] staged zone valid, [5] stale,
+[6] copy running, [7] sector open at the sequencer, [8] capture lock.
+
+SECTOR_INFO is written when a sector's close is decided at the packer:
+[15:0] its baud count, [16] bad, [17] sync found, [18] sync miss, [19]
+acquisition fail, [20] zone error, [21] overflow or drop. SYNC_INDEX and
+SYNC_TIME are written when a mark is accepted and keep their value until
+the next mark.
+
+Zone table
+----------
+
+The zone table holds two banks of 16 zones of 32 words. ZONE_ACTIVE says
+which bank of each zone is live. APB reads and writes reach only the shadow
+bank, the one that is not live. Writing z to ZONE_COMMIT flips bit z of
+ZONE_ACTIVE and sets bit z of ZONE_VALID, so a zone changes whole and never
+word by word. The shadow bank after a commit holds the old words; software
+rewrites every word it needs before the next commit.
+
+Zone words:
+
+==== ========== ===========================================================
+word name       fields
+==== ========== ===========================================================
+0    STEP       [23:0] NCO step S, 2.22 samples per baud
+1    RSTEP      [23:0] reciprocal step 1/S, 0.24 (acquisition)
+2    FE_CTRL    [7:0] gain reference, [11:8] DC shift k_dc, [15:12] gain
+                shift k_g, [16] GAIN_LOAD, [17] DC loop enable, [18] gain
+                loop enable
+3    FE_GAIN    [11:0] gain loaded at sector start, 4.8
+4-11 FSE_TAP    tap 2i in [9:0] and tap 2i+1 in [25:16] of word 4+i
+12   FSE_CTRL   [3:0] main tap, [8] LMS enable, [15:12] LMS step shift
+13   TARGET     [9:0] g0, [19:10] g1, [29:20] g2, signed
+14   LOOP_GAIN  gear g: [10g+4:10g] kp shift, [10g+9:10g+5] ki shift
+15   GEAR       [15:0] first baud of gear 1, [31:16] first baud of gear 2
+16   ACQ_MODE   [15:0] HANDOFF baud for bypass, [16] BYPASS
+17   ACQ_WIN    [7:0] settle bauds, [15:8] window bauds, [17:16] block
+                (0: 4, 1: 8, 2: 16 bauds), [21:18] lag in blocks
+18   ACQ_LIMIT  [15:0] deadline baud, [31:16] minimum |D|
+19   ACQ_REF    [15:0] reference phase, 2^-16 of a quarter turn
+20   OFFSET     [8:0] reader 0 and [24:16] reader 1 phase offset, signed,
+                1/64 sample, within -128 to +128
+21-25 JEQ_TAP   word 21+i: joint tap m = i-2 of reader 0 in [9:0], of
+                reader 1 in [25:16], signed
+26-31           reserved, kept as storage
+==== ========== ===========================================================
+
+Staging
+-------
+
+The datapath never reads the zone table directly. The sequencer copies the
+live bank of the selected zone into a staging register set, and every unit
+captures the staging fields it uses when its own sector-start beat reaches
+it, so a sector in flight keeps the fields it started with. The global
+registers SYNC_PATTERN, SYNC_CTRL, SYNC_WINDOW, TA_CTRL and DROPOUT_CTRL
+are captured the same way.
+
+The staging is stale after reset, in every cycle in which ``zone_sel``
+differs from the staged zone (the comparison uses the ``zone_sel`` of that
+same cycle), after a commit of the staged zone, and after ZONE_INVAL names the
+staged zone. A copy starts in a cycle where the read gate is low, the
+staging is stale, no capture is pending (the capture lock, OUS_CAPTURE_LOCK
+cycles after each sector start without zone error) and no APB access is in
+its access phase. It reads the 32 words of the live bank of ``zone_sel`` in
+33 cycles and then marks the staging fresh, takes the zone's valid bit and
+sets COPY_DONE. If the staging turns stale again during a copy, the copy
+restarts from word 0 on the next cycle.
+
+Where requests meet
+-------------------
+
+=========================================== =================================
+case                                        outcome
+=========================================== =================================
+APB access while a copy runs                waits, then completes
+commit of the staged zone while a copy runs waits as any access, then marks
+                                            the staging stale, and a new copy
+                                            follows
+zone select changed in the rise cycle       zone-error sector, then a copy
+                                            once the gate falls
+read gate rises during a copy               zone-error sector
+read gate rises while the staging is stale  zone-error sector; no copy starts
+                                            while the gate is high
+status event and W1C clear in one cycle     the bit stays set
+=========================================== =================================

@@ -1,0 +1,88 @@
+// Ouessant-RC datapath widths, formats and latencies
+// Included inside module bodies; every name is a localparam.
+
+// Beat geometry
+localparam integer OUS_LANES = 8;
+localparam integer OUS_SLOTS = 7;
+localparam integer OUS_LANE_W = 3;
+localparam integer OUS_CNT_W = 3;
+
+// Sample widths
+localparam integer OUS_ADC_W = 6;
+localparam integer OUS_FE_W = 8;
+localparam integer OUS_FSE_W = 10;
+localparam integer OUS_ITP_W = 10;
+localparam integer OUS_STREAM_W = 8;
+
+// Front end loops
+localparam integer OUS_DC_ACC_W = 14;
+localparam integer OUS_DCQ_W = 10;
+localparam integer OUS_FE_U_W = 11;
+localparam integer OUS_GAIN_W = 12;
+localparam integer OUS_GAIN_ACC_W = 20;
+localparam integer OUS_GAIN_RESET = 20'h10000;
+localparam integer OUS_TA_SUM_W = 10;
+localparam integer OUS_DO_SUM_W = 14;
+
+// Equalizer
+localparam integer OUS_FSE_TAPS = 16;
+localparam integer OUS_TAP_W = 10;
+localparam integer OUS_FSE_SHIFT = 8;
+
+// NCO, 2.22 step and 3.22 phase
+localparam integer OUS_FRAC_W = 22;
+localparam integer OUS_STEP_W = 24;
+localparam integer OUS_PHASE_W = 25;
+localparam integer OUS_ADJ_W = 26;
+localparam integer OUS_DSTEP_W = 16;
+localparam integer OUS_CARRY_W = 26;
+localparam integer OUS_MU_W = 6;
+localparam [23:0] OUS_STEP_MIN = 24'h492493;
+localparam [23:0] OUS_STEP_MAX = 24'h3C0000;
+localparam [25:0] OUS_PHASE_GUARD = 26'h0010000;
+localparam integer OUS_EPOCH_W = 4;
+
+// Farrow
+localparam integer OUS_FAR_COEF_W = 14;
+localparam integer OUS_FAR_POW_W = 10;
+localparam integer OUS_FAR_RECIP = 683;
+localparam integer OUS_FAR_SHIFT = 22;
+
+// Counters and stamps
+localparam integer OUS_SIDX_W = 16;
+localparam integer OUS_BIDX_W = 16;
+localparam integer OUS_STAMP_W = 22;
+
+// Slicer, detector and loop filter
+localparam integer OUS_TARGET_W = 10;
+localparam integer OUS_IDEAL_W = 12;
+localparam integer OUS_TED_W = 16;
+localparam integer OUS_TED_SHIFT = 6;
+localparam integer OUS_SHIFT_W = 5;
+localparam integer OUS_GEARS = 3;
+
+// Sector flags carried with every beat
+localparam integer OUS_SF_W = 4;
+localparam integer OUS_SF_START = 0;
+localparam integer OUS_SF_END = 1;
+localparam integer OUS_SF_ACTIVE = 2;
+localparam integer OUS_SF_ZERR = 3;
+
+// Stream and FIFO
+localparam integer OUS_FIFO_DEPTH = 64;
+localparam integer OUS_FIFO_AW = 6;
+localparam integer OUS_PEND_W = 8;
+localparam integer OUS_TUSER_W = 9;
+
+// Pipeline latencies in cycles
+localparam integer OUS_LAT_CTL = 1;
+localparam integer OUS_LAT_FE = 3;
+localparam integer OUS_LAT_FSE = 4;
+localparam integer OUS_LAD_DEPTH = 20;
+localparam integer OUS_LAT_ITP = 4;
+localparam integer OUS_LAT_TL = 2;
+localparam integer OUS_LAT_SM = 2;
+localparam integer OUS_LAT_PCK = 2;
+localparam integer OUS_LAT_LOOP = 9;
+localparam integer OUS_LAT_NCO = OUS_LAT_FE + OUS_LAT_FSE + OUS_LAD_DEPTH;
+localparam integer OUS_CAPTURE_LOCK = 40;
