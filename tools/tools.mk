@@ -1,0 +1,18 @@
+# Team tool commands. Every command, option and message of the simulator,
+# the synthesis tool, the router and the equivalence checker lives here.
+
+# Simulator: $(call sim_run,FILELIST,TOP,SEED,EXTRA)
+SIM_BIN := poppy
+sim_run = $(SIM_BIN) sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) $(4)
+
+# Simulator from random initial register state: $(call sim_run_rand,FILELIST,TOP,SEED,DUT,EXTRA)
+sim_run_rand = $(SIM_BIN) sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4) $(5)
+
+# Synthesis tool read-through: $(call elab_run,FILELIST,TOP,LOG)
+ELAB_BIN := gatesyn
+elab_run = $(ELAB_BIN) lint --top $(2) --rules chip --no-latches -f $(1) > $(3) 2>&1
+
+# Synthesis: $(call synth_run,FILELIST,TOP,SDC,OUTDIR)
+synth_run = tools/synth.sh $(1) $(2) $(3) $(4)
+
+TOOL_VERSIONS = $(SIM_BIN) --version; $(ELAB_BIN) --version
