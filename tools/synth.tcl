@@ -1,0 +1,42 @@
+# Synthesis of one top at the ASAP7 slow corner, with timing reports.
+# Words: file list, top, SDC, output folder, then optional defines.
+lassign $argv file_list top sdc out_dir
+set defines [lrange $argv 4 end]
+file mkdir $out_dir
+
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+foreach group {SEQ_RVT_SS_nldm_220123.lib AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+               OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz} {
+  read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $lib_dir/asap7sc7p5t_$group
+}
+
+# File list: +incdir+ lines and source files, relative to the working folder
+set sources {}
+set includes {}
+set fh [open $file_list r]
+foreach line [split [read $fh] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} continue
+  if {[string match "+incdir+*" $line]} {
+    lappend includes [string range $line 8 end]
+  } else {
+    lappend sources $line
+  }
+}
+close $fh
+
+set options [list -top $top]
+foreach dir $includes { lappend options -include $dir }
+foreach define $defines { lappend options -define $define }
+read_rtl {*}$options {*}$sources
+link_design $top
+read_sdc $sdc
+set_design_rules -same_polarity
+synthesize -effort medium
+
+write_verilog $out_dir/$top.v
+report_checks -path_count 20 > $out_dir/timing.rpt
+report_wns > $out_dir/wns.rpt
+report_tns > $out_dir/tns.rpt
+report_design_area > $out_dir/area.rpt
+report_cell_usage > $out_dir/cells.rpt
