@@ -104,8 +104,9 @@ An update from beat ``b`` first applies to beat ``b + 3``, so beats ``b + 1``
 and ``b + 2`` still use the values from before it. When a start beat
 reaches the front end and GAIN_LOAD is set in FE_CTRL, ``gain_acc`` is loaded
 with ``FE_GAIN << 8`` and that start beat already uses the loaded gain. The
-offset and gain are otherwise kept across sectors and while the read gate is
-low.
+load replaces any update that would first apply to the start beat, and
+updates that apply later are added to the loaded value. The offset and gain
+are otherwise kept across sectors and while the read gate is low.
 
 Asperity detector. With ``s_b = sum_i c_i`` (raw samples, 9-bit), the short
 moving average is ``m_b = s_b + s_(b-1)``. Beat ``b`` exceeds when
@@ -119,6 +120,10 @@ it: ``mu_b = sum_i |u_i|`` (14-bit, units of 2^-4 LSB). A beat is low when
 beat that completes ``do_count`` consecutive low beats (``do_count`` of 0
 counts as 1) and on every following low beat, and clears on the first beat
 that is not low.
+
+Both detectors run on every beat, inside a sector or not, with the
+thresholds captured at the last start beat. Their hangover and run counters
+are not cleared at a start, and the run counter stops at 255.
 
 The hold flag of a beat is the OR of its asperity and defect flags, and it
 is carried with the beat to every later unit. The thresholds come from the
@@ -281,6 +286,30 @@ With sync enabled, a sector in which no mark was accepted by the time the
 window closes, or by its end (whether or not the window ever opened), is a
 sync miss. The miss is decided at the first of these two moments. A miss
 marks the sector bad. With sync disabled there is no mark and no miss.
+
+Acquisition rules (ous_acq)
+---------------------------
+
+The acquisition unit is not built yet. Its bit-exact formats will be added
+here with its RTL. The rules below are already fixed, because the other
+units and the tests depend on them.
+
+- During acquisition the loop is open and the NCO runs at the zone step, so
+  baud ``k`` of the sector lies at ``P_s + k * STEP`` samples from lane 0 of
+  the start beat, where ``P_s`` is the NCO phase on that beat.
+- Block phasors are numbered by their position in the window, also through
+  a gap. A block that overlaps hold is discarded. The lag pairing uses every
+  two valid blocks ``L`` apart, so valid blocks on either side of a gap still
+  pair up, and the window is extended by whole blocks until the number of
+  pairs that a window without gaps would give is reached, or the deadline
+  passes.
+- The phase is projected to the hand-off baud from the mean position of the
+  blocks that were accepted, not from the nominal window centre.
+- Hold wins at hand-off. The hand-off waits for the first beat without hold,
+  and the jump is projected to that baud.
+- The deadline, a small ``|D|``, or a sector end before hand-off is an
+  acquisition failure: ACQ_FAIL, the sector is bad, no jump is made, and
+  tracking starts from the zone step.
 
 Packer and FIFO (ous_pck)
 -------------------------

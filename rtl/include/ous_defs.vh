@@ -20,7 +20,7 @@ localparam integer OUS_DCQ_W = 10;
 localparam integer OUS_FE_U_W = 11;
 localparam integer OUS_GAIN_W = 12;
 localparam integer OUS_GAIN_ACC_W = 20;
-localparam integer OUS_GAIN_RESET = 20'h10000;
+localparam [19:0] OUS_GAIN_RESET = 20'h10000;
 localparam integer OUS_TA_SUM_W = 10;
 localparam integer OUS_DO_SUM_W = 14;
 

@@ -58,6 +58,16 @@ localparam integer OUS_SYNC_EN = 0;
 localparam integer OUS_SYNC_TOL_LSB = 8;
 localparam integer OUS_SYNC_TOL_W = 6;
 
+// TA_CTRL and DROPOUT_CTRL fields
+localparam integer OUS_TA_THRESH_LSB = 0;
+localparam integer OUS_TA_THRESH_W = 10;
+localparam integer OUS_TA_HANG_LSB = 16;
+localparam integer OUS_TA_HANG_W = 8;
+localparam integer OUS_DO_THRESH_LSB = 0;
+localparam integer OUS_DO_THRESH_W = 14;
+localparam integer OUS_DO_COUNT_LSB = 16;
+localparam integer OUS_DO_COUNT_W = 8;
+
 // SECTOR_INFO fields
 localparam integer OUS_SI_BAUDS_LSB = 0;
 localparam integer OUS_SI_BAD = 16;
