@@ -1,0 +1,67 @@
+// Equalizer tap capture and flag latency
+module ous_fse_chk (
+    clk,
+    rst_n,
+    fe_sf,
+    fe_hold,
+    cfg_fse_taps,
+    fse_taps,
+    fse_sf,
+    fse_hold
+);
+
+  // The shared includes declare every width of the block, and the gain
+  // reset value is an integer written as a 20-bit literal.
+  /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off WIDTHEXPAND */
+  `include "ous_defs.vh"
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer TAPS_W = OUS_FSE_TAPS * OUS_TAP_W;
+
+  input logic clk;
+  // The reset only disables the assertions here
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  input logic [OUS_SF_W-1:0] fe_sf;
+  input logic fe_hold;
+  input logic [TAPS_W-1:0] cfg_fse_taps;
+  input logic [TAPS_W-1:0] fse_taps;
+  input logic [OUS_SF_W-1:0] fse_sf;
+  input logic fse_hold;
+
+  logic start;
+
+  assign start = fe_sf[OUS_SF_START] && !fe_sf[OUS_SF_ZERR];
+
+  // Taps move only on the start beat
+  a_taps_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !start |=> $stable(fse_taps));
+
+  a_taps_load :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> fse_taps == $past(cfg_fse_taps));
+
+  // Flags and hold four cycles behind the input
+  a_sf_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) fse_sf == $past(fe_sf, OUS_LAT_FSE));
+
+  a_hold_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) fse_hold == $past(fe_hold, OUS_LAT_FSE));
+
+  c_start :
+  cover property (@(posedge clk) disable iff (!rst_n) start);
+
+endmodule
+
+bind ous_fse ous_fse_chk u_fse_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fe_sf       (fe_sf),
+    .fe_hold     (fe_hold),
+    .cfg_fse_taps(cfg_fse_taps),
+    .fse_taps    (fse_taps),
+    .fse_sf      (fse_sf),
+    .fse_hold    (fse_hold)
+);
