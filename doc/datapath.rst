@@ -161,8 +161,13 @@ baud), the phase ``P`` (25-bit unsigned, 3.22, the position of the next
 instant in the current beat, always in [0, 8)), a carry ``C`` (26-bit signed,
 3.22) and the epoch ``E`` (4 bits). Values below are in units of 2^-22 sample.
 
+After reset ``S`` is 2.0 (``OUS_STEP_RESET``), and ``P``, ``C`` and ``E`` are 0.
+A zone-error beat is not a start beat for the NCO or any later unit. It is
+treated as a beat that is not active.
+
 For NCO beat ``t`` the step in use is ``T``: the zone step ``STEP`` on a
-start beat (without zone_err), otherwise the value of ``S``. The instants are::
+start beat, clamped to [OUS_STEP_MIN, OUS_STEP_MAX], otherwise the value of
+``S``. The instants are::
 
     c_j = P + j * T        for j = 0 .. 7
     n   = number of j with c_j < 8 * 2^22     (1 .. 7)
@@ -180,18 +185,23 @@ and the carry::
     P_next = min(max(V, 0), U)
     C_next = sat_26(V - P_next)
 
-so the first instant of the next beat is never before that beat starts, and
-every beat has at least two instants. The part of ``A`` that the clamp holds
-back is kept in ``C`` and applied on the following beats, so phase is never
-lost. ``C`` is treated as 0 on a start beat.
+so the first instant of the next beat is never before that beat starts.
+The part of ``A`` that the clamp holds back is kept in ``C`` and applied on
+the following beats, so phase is never lost. ``A``, ``dS`` and ``C`` act only
+on active beats. On any other beat, the start beat included, they are
+treated as 0, so ``P_next = Q`` and ``S`` keeps its value (apart from the
+start-beat load). The start beat therefore begins at ``P < 3.75`` samples,
+and every active beat has at least two instants.
 
 Step update at the end of beat ``t``, first match wins:
 
-1. start beat (without zone_err): ``S = STEP``, also under hold;
+1. start beat: ``S`` = the clamped ``STEP``, also under hold. A clamp raises
+   the STEP_SAT status bit;
 2. hold flag of beat ``t`` set: ``S`` unchanged;
 3. hand-off from acquisition: ``S`` = the acquisition estimate;
-4. otherwise ``S = S + dS``, clamped to [OUS_STEP_MIN, OUS_STEP_MAX]. A clamp
-   raises the STEP_SAT status bit.
+4. active beat: ``S = S + dS``, clamped to [OUS_STEP_MIN, OUS_STEP_MAX]. A
+   clamp raises the STEP_SAT status bit;
+5. otherwise ``S`` is unchanged.
 
 ``A`` and ``dS`` for beat ``t`` come from the loop filter (below). They are
 0 when the loop result for beat ``t`` is absent or discarded, and when beat
@@ -200,7 +210,8 @@ Step update at the end of beat ``t``, first match wins:
 Epochs, baud index and tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``E`` increments (modulo 16) on each start beat and at a zero-phase start;
+``E`` increments (modulo 16) on each start beat and at a zero-phase start
+(never on a zone-error beat);
 the beat carries the new value. The baud index of the first instant of a
 start beat is 0, and each active beat adds its ``n``. Beats that are not
 active deliver no bauds (``n`` is reported as 0), although the NCO keeps
@@ -216,7 +227,9 @@ with the acquisition unit.
 
 A loop result for beat ``t`` reaches the NCO at beat ``t + 9`` with the epoch
 and the tracking flag of beat ``t``. It is applied only if beat ``t`` was
-tracking and had no hold, and its epoch equals that of beat ``t + 9``.
+tracking and had no hold, its epoch equals that of beat ``t + 9``, and beat
+``t + 9`` is active without hold. Results that reach a beat after the end
+of their sector are therefore dropped.
 
 Farrow interpolators
 ~~~~~~~~~~~~~~~~~~~~
@@ -284,8 +297,11 @@ timestamp of baud ``k``.
 
 With sync enabled, a sector in which no mark was accepted by the time the
 window closes, or by its end (whether or not the window ever opened), is a
-sync miss. The miss is decided at the first of these two moments. A miss
-marks the sector bad. With sync disabled there is no mark and no miss.
+sync miss. The miss is decided at the first of these two moments: after the beat whose
+bauds bring the baud count to ``start + length``, or on the end beat. A
+miss marks the sector bad. With sync disabled there is no mark and no miss,
+and a zone-error sector has no verdict. The window compares use the 16-bit
+baud index.
 
 Acquisition rules (ous_acq)
 ---------------------------

@@ -38,7 +38,8 @@ localparam integer OUS_DSTEP_W = 16;
 localparam integer OUS_CARRY_W = 26;
 localparam integer OUS_MU_W = 6;
 localparam [23:0] OUS_STEP_MIN = 24'h492493;
-localparam [23:0] OUS_STEP_MAX = 24'h3C0000;
+localparam [23:0] OUS_STEP_MAX = 24'hF00000;
+localparam [23:0] OUS_STEP_RESET = 24'h800000;
 localparam [25:0] OUS_PHASE_GUARD = 26'h0010000;
 localparam integer OUS_EPOCH_W = 4;
 
