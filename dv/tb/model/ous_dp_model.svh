@@ -1,0 +1,233 @@
+// Bit-true, cycle-stepped model of the datapath from ADC beat to packer input.
+// Every unit runs on the beat that is at its input in the current cycle and
+// captures its fields in that cycle, so the model keeps the RTL latencies
+// and loop delays. Beats live in a ring of records until they leave.
+
+`ifndef OUS_DP_MODEL_SVH
+`define OUS_DP_MODEL_SVH
+
+class ous_dp_model;
+  localparam longint Ring = 64;
+
+  // Cycle in which each unit takes beat b, counted from the cycle of beat b
+  localparam longint AtFe = longint'(OUS_LAT_CTL);
+  localparam longint AtFse = longint'(OUS_LAT_FE);
+  localparam longint AtNco = longint'(OUS_LAT_NCO);
+  localparam longint AtTl = AtNco + longint'(OUS_LAT_ITP);
+  localparam longint AtSm = AtTl + longint'(OUS_LAT_TL);
+  localparam longint AtOut = AtSm + longint'(OUS_LAT_SM);
+
+  ous_fe_model fe;
+  ous_fse_model fse;
+  ous_itp_model itp;
+  ous_tl_model tl;
+  ous_sm_model sm;
+
+  ous_beat ring[64];
+  longint cycle_count;
+
+  // Bus into the packer in the last cycle
+  int unsigned out_cnt;
+  bit [7:0] out_sample[OUS_SLOTS];
+  bit out_bit[OUS_SLOTS];
+  bit [3:0] out_sf;
+  bit out_sync_found;
+  bit out_sync_miss;
+
+  // Register file events of the last cycle
+  bit ev_found;
+  bit [15:0] ev_bidx;
+  bit [21:0] ev_time;
+  bit ev_miss;
+  bit ev_hold;
+  bit ev_step_sat;
+  bit [23:0] step;
+
+  // Observability of the beat on the bus
+  longint out_beat;
+  bit out_hold;
+  int out_bidx;
+  int out_sidx;
+  int out_epoch;
+  bit out_track;
+  int out_slot_bidx[OUS_SLOTS];
+  int out_lane[OUS_SLOTS];
+  int out_mu[OUS_SLOTS];
+  int out_z[OUS_SLOTS];
+  longint out_instant[OUS_SLOTS];
+
+  // Observability of the NCO beat of the last cycle
+  longint nco_beat;
+  longint nco_phase;
+  longint nco_step;
+  longint nco_adjust;
+  longint nco_dstep;
+  longint nco_carry;
+  bit nco_loop_applied;
+
+  function new();
+    fe  = new();
+    fse = new();
+    itp = new();
+    tl  = new();
+    sm  = new();
+    for (int i = 0; i < 64; i++) ring[i] = new();
+    reset();
+  endfunction
+
+  function void reset();
+    fe.reset();
+    fse.reset();
+    itp.reset();
+    tl.reset();
+    sm.reset();
+    for (int i = 0; i < 64; i++) ring[i].clear(-1);
+    cycle_count = 0;
+    clear_outputs();
+    step = '0;
+  endfunction
+
+  // Record of beat b; beats before the first cycle are empty bubbles
+  function ous_beat beat_at(longint b);
+    return ring[int'(((b%Ring)+Ring)%Ring)];
+  endfunction
+
+  // Record of beat b while it is still held, otherwise null
+  function ous_beat find_beat(longint b);
+    ous_beat r;
+    if (b < 0 || b >= cycle_count || b < cycle_count - Ring) return null;
+    r = beat_at(b);
+    return (r.index == b) ? r : null;
+  endfunction
+
+  function void clear_outputs();
+    out_cnt = 0;
+    out_sf = '0;
+    out_sync_found = 0;
+    out_sync_miss = 0;
+    for (int j = 0; j < OUS_SLOTS; j++) begin
+      out_sample[j] = '0;
+      out_bit[j] = 0;
+      out_slot_bidx[j] = 0;
+      out_lane[j] = 0;
+      out_mu[j] = 0;
+      out_z[j] = 0;
+      out_instant[j] = 0;
+    end
+    out_beat = -1;
+    out_hold = 0;
+    out_bidx = 0;
+    out_sidx = 0;
+    out_epoch = 0;
+    out_track = 0;
+    ev_found = 0;
+    ev_bidx = '0;
+    ev_time = '0;
+    ev_miss = 0;
+    ev_hold = 0;
+    ev_step_sat = 0;
+    nco_beat = -1;
+    nco_phase = 0;
+    nco_step = 0;
+    nco_adjust = 0;
+    nco_dstep = 0;
+    nco_carry = 0;
+    nco_loop_applied = 0;
+  endfunction
+
+  function void cycle(bit [47:0] adc, bit [3:0] sf, bit [31:0] stage[32], bit [31:0] sync_pattern,
+                      bit [31:0] sync_ctrl, bit [31:0] sync_window, bit [31:0] ta_ctrl,
+                      bit [31:0] dropout_ctrl);
+    ous_beat beat;
+    longint  c;
+
+    c = cycle_count;
+    clear_outputs();
+
+    // New ADC beat
+    beat = beat_at(c);
+    beat.clear(c);
+    beat.adc = adc;
+    beat.sf = sf;
+
+    // Front end
+    beat = beat_at(c - AtFe);
+    if (beat.is_capture()) fe.capture(stage, ta_ctrl, dropout_ctrl);
+    ev_hold = fe.process(beat);
+
+    // Equalizer
+    beat = beat_at(c - AtFse);
+    if (beat.is_capture()) fse.capture(stage);
+    fse.process(beat);
+
+    // NCO and interpolators
+    beat = beat_at(c - AtNco);
+    if (beat.is_capture()) itp.capture(stage);
+    ev_step_sat = itp.process(
+        beat,
+        beat_at(
+            c - AtNco - 1
+        ),
+        beat_at(
+            c - AtNco + 1
+        ),
+        beat_at(
+            c - AtNco - longint'(OUS_LAT_LOOP))
+    );
+    step = itp.step[OUS_STEP_W-1:0];
+    nco_beat = c - AtNco;
+    nco_phase = beat.nco_phase;
+    nco_step = beat.nco_step_used;
+    nco_adjust = beat.nco_adjust;
+    nco_dstep = beat.nco_dstep;
+    nco_carry = beat.nco_carry;
+    nco_loop_applied = beat.loop_applied;
+
+    // Slicer, detector and loop filter
+    beat = beat_at(c - AtTl);
+    if (beat.is_capture()) tl.capture(stage);
+    tl.process(beat);
+
+    // Sync-mark detector
+    beat = beat_at(c - AtSm);
+    if (beat.is_capture()) sm.capture(sync_pattern, sync_ctrl, sync_window);
+    sm.process(beat);
+    ev_found = sm.ev_found;
+    ev_bidx = sm.ev_bidx;
+    ev_time = sm.ev_time;
+    ev_miss = sm.ev_miss;
+
+    // Bus into the packer
+    beat = beat_at(c - AtOut);
+    out_beat = c - AtOut;
+    out_cnt = beat.slot_cnt;
+    out_sf = beat.sf;
+    out_sync_found = beat.sync_found;
+    out_sync_miss = beat.sync_miss;
+    out_hold = beat.hold;
+    out_bidx = beat.bidx;
+    out_sidx = beat.sidx;
+    out_epoch = beat.epoch;
+    out_track = beat.track;
+    for (int j = 0; j < OUS_SLOTS; j++) begin
+      if (j < int'(beat.slot_cnt)) begin
+        out_sample[j] = beat.slot_sample[j][7:0];
+        out_bit[j] = beat.slot_bit[j];
+        out_slot_bidx[j] = (beat.bidx + j) % (1 << OUS_BIDX_W);
+        out_lane[j] = beat.slot_lane[j];
+        out_mu[j] = beat.slot_mu[j];
+        out_z[j] = beat.slot_z[j];
+        out_instant[j] = beat.slot_instant[j];
+      end
+    end
+
+    cycle_count = c + 1;
+  endfunction
+
+  // A sector started in acquisition mode, which this model leaves open loop
+  function bit acquisition_unmodelled();
+    return itp.acq_unmodelled;
+  endfunction
+endclass
+
+`endif

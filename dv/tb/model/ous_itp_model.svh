@@ -1,0 +1,192 @@
+// NCO, baud and sample indices, tracking flag and Farrow interpolators
+
+`ifndef OUS_ITP_MODEL_SVH
+`define OUS_ITP_MODEL_SVH
+
+class ous_itp_model;
+  localparam longint BeatSpan = longint'(OUS_LANES) <<< OUS_FRAC_W;
+
+  // OUS_STEP_MAX of 24'h3C0000 reads as 0.9375 samples in 2.22, below the
+  // minimum step. We take 3.75 samples until the include file says otherwise.
+  localparam longint StepMin = longint'(OUS_STEP_MIN);
+  localparam longint StepMax = (longint'(OUS_STEP_MAX) > StepMin) ? longint'(OUS_STEP_MAX) :
+      longint'(24'hF00000);
+
+  // Captured fields
+  bit [31:0] zone_step;
+  bit [31:0] acq_mode;
+
+  // NCO state
+  longint phase;
+  longint step;
+  longint carry;
+  int epoch;
+
+  // Sector counters
+  int bidx;
+  int sidx;
+  bit track_latch;
+
+  // Set when a sector starts in acquisition mode, which the model does not cover
+  bit acq_unmodelled;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    zone_step = '0;
+    acq_mode = '0;
+    phase = 0;
+    step = 0;
+    carry = 0;
+    epoch = 0;
+    bidx = 0;
+    sidx = 0;
+    track_latch = 0;
+    acq_unmodelled = 0;
+  endfunction
+
+  function void capture(bit [31:0] stage[OUS_ZONE_WORDS]);
+    zone_step = stage[OUS_ZW_STEP];
+    acq_mode  = stage[OUS_ZW_ACQ_MODE];
+    if (!acq_mode[OUS_ZF_BYPASS]) acq_unmodelled = 1;
+  endfunction
+
+  // Cubic Lagrange interpolator in Farrow form
+  static function int farrow(int xm1, int x0, int x1, int x2, int mu);
+    longint c1;
+    longint c2;
+    longint c3;
+    longint m1;
+    longint m2;
+    longint m3;
+    longint k;
+    longint t;
+    k  = longint'(mu);
+    c1 = -2 * longint'(xm1) - 3 * longint'(x0) + 6 * longint'(x1) - longint'(x2);
+    c2 = 3 * longint'(xm1) - 6 * longint'(x0) + 3 * longint'(x1);
+    c3 = -longint'(xm1) + 3 * longint'(x0) - 3 * longint'(x1) + longint'(x2);
+    m1 = 16 * k;
+    m2 = (k * k) >>> 2;
+    m3 = (k * k * k) >>> 8;
+    t  = c1 * m1 + c2 * m2 + c3 * m3;
+    return int'(ous_sat(
+        longint'(x0) + ((t * OUS_FAR_RECIP + (longint'(1) <<< 21)) >>> OUS_FAR_SHIFT), OUS_ITP_W
+    ));
+  endfunction
+
+  // NCO beat t; previous and next carry the neighbouring equalizer beats,
+  // loop_source is beat t-9. Returns 1 when the step is clamped.
+  function bit process(ous_beat beat, ous_beat previous, ous_beat next, ous_beat loop_source);
+    longint step_used;
+    longint instant;
+    longint q;
+    longint v;
+    longint u;
+    longint phase_next;
+    longint carry_used;
+    longint adjust;
+    longint dstep;
+    longint step_next;
+    longint handoff;
+    int count;
+    int x[OUS_LANES+3];
+    bit clamped;
+
+    // Sector start
+    if (beat.is_start()) begin
+      epoch = (epoch + 1) % (1 << OUS_EPOCH_W);
+      bidx = 0;
+      sidx = 0;
+      track_latch = 0;
+    end
+    step_used = beat.is_capture() ? longint'(zone_step[OUS_STEP_W-1:0]) : step;
+    carry_used = beat.is_start() ? 0 : carry;
+
+    // Tracking in acquisition-bypass mode
+    handoff = ous_field(acq_mode, OUS_ZF_HANDOFF_LSB, OUS_BIDX_W);
+    if (beat.is_active() && acq_mode[OUS_ZF_BYPASS] && (track_latch || longint'(bidx) >= handoff)) begin
+      track_latch = 1;
+    end
+    beat.track = beat.is_active() && track_latch;
+
+    // Loop result of beat t-9
+    beat.loop_applied = loop_source.track && !loop_source.hold &&
+                        (loop_source.epoch == epoch) && !beat.hold;
+    adjust = beat.loop_applied ? loop_source.loop_adjust : 0;
+    dstep = beat.loop_applied ? loop_source.loop_dstep : 0;
+
+    // Instants of the beat; a step below the legal minimum would give eight
+    count = 0;
+    for (int j = 0; j < OUS_SLOTS; j++) begin
+      if (phase + j * step_used < BeatSpan) count++;
+    end
+    beat.instants = count;
+
+    // Next phase and carry
+    q = phase + count * step_used - BeatSpan;
+    v = q + adjust + carry_used;
+    u = BeatSpan - step_used - longint'(OUS_PHASE_GUARD);
+    phase_next = (v < 0) ? 0 : v;
+    if (phase_next > u) phase_next = u;
+
+    // Interpolated slots
+    x[0] = previous.fse_y[OUS_LANES-1];
+    for (int i = 0; i < OUS_LANES; i++) x[i+1] = beat.fse_y[i];
+    x[OUS_LANES+1] = next.fse_y[0];
+    x[OUS_LANES+2] = next.fse_y[1];
+    beat.slot_cnt  = beat.is_active() ? count : 0;
+    for (int j = 0; j < OUS_SLOTS; j++) begin
+      instant = phase + j * step_used;
+      if (j < int'(beat.slot_cnt)) begin
+        beat.slot_instant[j] = instant;
+        beat.slot_lane[j] = int'(instant >>> OUS_FRAC_W);
+        beat.slot_mu[j] = int'((instant >>> (OUS_FRAC_W - OUS_MU_W)) & ((1 << OUS_MU_W) - 1));
+        beat.slot_z[j] = farrow(
+            x[beat.slot_lane[j]],
+            x[beat.slot_lane[j]+1],
+            x[beat.slot_lane[j]+2],
+            x[beat.slot_lane[j]+3],
+            beat.slot_mu[j]
+        );
+      end
+    end
+    beat.bidx = bidx;
+    beat.sidx = sidx;
+    beat.epoch = epoch;
+
+    // Step update, first match wins
+    clamped = 0;
+    if (beat.is_capture()) begin
+      step_next = longint'(zone_step[OUS_STEP_W-1:0]);
+    end else if (beat.hold) begin
+      step_next = step;
+    end else begin
+      step_next = step + dstep;
+      if (step_next < StepMin) begin
+        step_next = StepMin;
+        clamped   = 1;
+      end else if (step_next > StepMax) begin
+        step_next = StepMax;
+        clamped   = 1;
+      end
+    end
+
+    beat.nco_phase = phase;
+    beat.nco_step_used = step_used;
+    beat.nco_adjust = adjust;
+    beat.nco_dstep = dstep;
+    beat.nco_carry = carry_used;
+    beat.nco_step_next = step_next;
+
+    phase = phase_next;
+    carry = ous_sat(v - phase_next, OUS_CARRY_W);
+    step = step_next;
+    if (beat.is_active()) bidx = (bidx + int'(beat.slot_cnt)) % (1 << OUS_BIDX_W);
+    sidx = (sidx + OUS_LANES) % (1 << OUS_SIDX_W);
+    return clamped;
+  endfunction
+endclass
+
+`endif

@@ -1,0 +1,843 @@
+// Self-test of the datapath reference model against properties of the specification
+
+module tb_model_selftest;
+  import ous_model_pkg::*;
+
+  localparam longint BeatSpan = longint'(OUS_LANES) <<< OUS_FRAC_W;
+  localparam int Latency = OUS_LAT_NCO + OUS_LAT_ITP + OUS_LAT_TL + OUS_LAT_SM;
+
+  ous_dp_model model;
+  int passed;
+  int failed;
+
+  // Inputs held by the testbench
+  bit [31:0] stage[32];
+  bit [31:0] sync_pattern;
+  bit [31:0] sync_ctrl;
+  bit [31:0] sync_window;
+  bit [31:0] ta_ctrl;
+  bit [31:0] dropout_ctrl;
+
+  // Read-gate sequencer
+  bit gate_previous;
+  bit sector_open;
+
+  // Event counts of a run
+  int found_count;
+  int miss_count;
+  int hold_count;
+  int step_sat_count;
+  int found_bidx;
+  int found_time;
+
+  function void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endfunction
+
+  function void reset_all();
+    model.reset();
+    gate_previous = 0;
+    sector_open = 0;
+    found_count = 0;
+    miss_count = 0;
+    hold_count = 0;
+    step_sat_count = 0;
+    found_bidx = -1;
+    found_time = -1;
+    for (int w = 0; w < 32; w++) stage[w] = '0;
+    sync_pattern = '0;
+    sync_ctrl = '0;
+    sync_window = '0;
+    ta_ctrl = '0;
+    dropout_ctrl = '0;
+  endfunction
+
+  // Zone with unit front end, identity equalizer, slicer on sign and an open loop
+  function void set_zone(longint zone_step, int handoff, int kp, int ki);
+    for (int w = 0; w < 32; w++) stage[w] = '0;
+    stage[OUS_ZW_STEP] = zone_step[31:0];
+    stage[OUS_ZW_FSE_TAP0] = 32'd256;
+    stage[OUS_ZW_TARGET] = 32'd64;
+    for (int g = 0; g < OUS_GEARS; g++) begin
+      stage[OUS_ZW_LOOP_GAIN][OUS_ZF_GEAR_STRIDE*g+:10] = {ki[4:0], kp[4:0]};
+    end
+    stage[OUS_ZW_GEAR] = 32'hFFFF_FFFF;
+    stage[OUS_ZW_ACQ_MODE] = (32'd1 << OUS_ZF_BYPASS) | handoff[15:0];
+  endfunction
+
+  function bit [3:0] next_flags(bit gate, bit zone_err);
+    bit [3:0] flags;
+    flags = '0;
+    if (gate && !gate_previous) begin
+      if (zone_err) begin
+        flags[OUS_SF_START] = 1;
+        flags[OUS_SF_END]   = 1;
+        flags[OUS_SF_ZERR]  = 1;
+      end else begin
+        flags[OUS_SF_START] = 1;
+        flags[OUS_SF_ACTIVE] = 1;
+        sector_open = 1;
+      end
+    end else if (gate && sector_open) begin
+      flags[OUS_SF_ACTIVE] = 1;
+    end else if (!gate && sector_open) begin
+      flags[OUS_SF_END] = 1;
+      sector_open = 0;
+    end
+    gate_previous = gate;
+    return flags;
+  endfunction
+
+  function void run_cycle(bit [47:0] adc, bit gate, bit zone_err);
+    model.cycle(adc, next_flags(gate, zone_err), stage, sync_pattern, sync_ctrl, sync_window,
+                ta_ctrl, dropout_ctrl);
+    if (model.ev_found) begin
+      found_count++;
+      found_bidx = model.ev_bidx;
+      found_time = model.ev_time;
+    end
+    if (model.ev_miss) miss_count++;
+    if (model.ev_hold) hold_count++;
+    if (model.ev_step_sat) step_sat_count++;
+  endfunction
+
+  function bit [47:0] pack(int sample[8]);
+    bit [47:0] adc;
+    for (int i = 0; i < 8; i++) adc[6*i+:6] = sample[i][5:0];
+    return adc;
+  endfunction
+
+  function bit [47:0] random_adc(int amplitude);
+    int sample[8];
+    for (int i = 0; i < 8; i++) sample[i] = $urandom_range(2 * amplitude) - amplitude;
+    return pack(sample);
+  endfunction
+
+  function bit [47:0] constant_adc(int value);
+    int sample[8];
+    for (int i = 0; i < 8; i++) sample[i] = value;
+    return pack(sample);
+  endfunction
+
+  // Real cubic Lagrange through four points at fraction t
+  function real lagrange(real xm1, real x0, real x1, real x2, real t);
+    return xm1 * (-t * (t - 1.0) * (t - 2.0) / 6.0) + x0 * ((t + 1.0) * (t - 1.0) * (t - 2.0) / 2.0)
+         + x1 * (-(t + 1.0) * t * (t - 2.0) / 2.0) + x2 * ((t + 1.0) * t * (t - 1.0) / 6.0);
+  endfunction
+
+  function void test_farrow();
+    int x[4];
+    int z;
+    int zero_bad;
+    int far_bad;
+    int formula_bad;
+    real ideal;
+    real weighted;
+    real direct;
+    zero_bad = 0;
+    far_bad = 0;
+    formula_bad = 0;
+    for (int trial = 0; trial < 4000; trial++) begin
+      for (int i = 0; i < 4; i++) x[i] = $urandom_range(1023) - 512;
+      z = ous_itp_model::farrow(x[0], x[1], x[2], x[3], 0);
+      if (z != x[1]) zero_bad++;
+      for (int i = 0; i < 4; i++) x[i] = $urandom_range(600) - 300;
+      for (int mu = 1; mu < 64; mu++) begin
+        z = ous_itp_model::farrow(x[0], x[1], x[2], x[3], mu);
+        ideal = lagrange(x[0], x[1], x[2], x[3], mu / 64.0);
+        if (ideal > 511.0) ideal = 511.0;
+        if (ideal < -512.0) ideal = -512.0;
+        if (z - ideal > 2.0 || ideal - z > 2.0) far_bad++;
+
+        // The fixed-point formula evaluated in reals
+        weighted = (-2.0 * x[0] - 3.0 * x[1] + 6.0 * x[2] - x[3]) * (16.0 * mu)
+                 + (3.0 * x[0] - 6.0 * x[1] + 3.0 * x[2]) * $floor(mu * mu / 4.0) +
+            (-x[0] + 3.0 * x[1] - 3.0 * x[2] + x[3]) * $floor(mu * mu * mu / 256.0);
+        direct = x[1] + $floor((weighted * 683.0 + 2097152.0) / 4194304.0);
+        if (direct > 511.0) direct = 511.0;
+        if (direct < -512.0) direct = -512.0;
+        if (real'(z) != direct) formula_bad++;
+      end
+    end
+    check(zero_bad == 0, "Farrow at mu 0 returns x_i");
+    check(far_bad == 0, "Farrow within 2 LSB of the real Lagrange cubic");
+    check(formula_bad == 0, "Farrow matches its formula evaluated in reals");
+  endfunction
+
+  // Open-loop sectors at a constant step put baud k exactly at P_s + k S
+  function void test_open_loop_instants();
+    longint steps[4];
+    longint start_beat;
+    longint start_phase;
+    longint expected;
+    longint actual;
+    longint after;
+    int checked;
+    int position_bad;
+    int lane_bad;
+    int gap_bad;
+    int cycle_in_sector;
+    ous_beat start_record;
+    steps[0] = 24'h800000;
+    steps[1] = OUS_STEP_MIN;
+    steps[2] = ous_itp_model::StepMax;
+    steps[3] = 24'h5A3C17;
+    reset_all();
+    checked = 0;
+    position_bad = 0;
+    lane_bad = 0;
+    gap_bad = 0;
+    start_beat = -1;
+    start_phase = 0;
+    for (int s = 0; s < 4; s++) begin
+      set_zone(steps[s], 16'hFFFF, 0, 0);
+      for (int c = 0; c < 120; c++) begin
+        run_cycle(random_adc(20), c >= 7 + s && c < 67 + s, 0);
+        if (model.out_sf[OUS_SF_START]) begin
+          start_beat   = model.out_beat;
+          start_record = model.find_beat(start_beat);
+          start_phase  = start_record.nco_phase;
+        end
+        if (model.out_sf[OUS_SF_ACTIVE] && start_beat >= 0) begin
+          cycle_in_sector = int'(model.out_beat - start_beat);
+          for (int j = 0; j < int'(model.out_cnt); j++) begin
+            expected = start_phase + longint'(model.out_slot_bidx[j]) * steps[s];
+            actual   = longint'(cycle_in_sector) * BeatSpan + model.out_instant[j];
+            if (expected != actual) position_bad++;
+            if (model.out_lane[j] != int'(model.out_instant[j] >>> OUS_FRAC_W) ||
+                model.out_mu[j] != int'((model.out_instant[j] >>> 16) & 63))
+              lane_bad++;
+            checked++;
+          end
+          after = start_phase + longint'(model.out_bidx + model.out_cnt) * steps[s];
+          if (after < longint'(cycle_in_sector + 1) * BeatSpan) gap_bad++;
+        end
+      end
+    end
+    check(checked > 400, "open loop: bauds were checked");
+    check(position_bad == 0, "open loop: instants are P_s + k S");
+    check(lane_bad == 0, "open loop: lane and mu follow the instant");
+    check(gap_bad == 0, "open loop: no instant of a beat is left out");
+  endfunction
+
+  // Random input with the loop closed at high gain
+  function void test_slot_counts();
+    longint step_value;
+    int checked;
+    int count_bad;
+    int start_bad;
+    int applied;
+    int continuity_bad;
+    int carried;
+    int length;
+    int rounded;
+    int sample_bad;
+    ous_beat current;
+    ous_beat previous;
+    reset_all();
+    checked = 0;
+    count_bad = 0;
+    start_bad = 0;
+    applied = 0;
+    continuity_bad = 0;
+    carried = 0;
+    sample_bad = 0;
+    for (int s = 0; s < 12; s++) begin
+      step_value = OUS_STEP_MIN + $urandom_range(int'(ous_itp_model::StepMax - OUS_STEP_MIN));
+      set_zone(step_value, 0, $urandom_range(2), $urandom_range(6));
+      length = 30 + $urandom_range(40);
+      for (int c = 0; c < length + 4; c++) begin
+        run_cycle(random_adc(31), c >= 2 && c < length, 0);
+        if (model.nco_loop_applied) applied++;
+
+        // Phase held back by the clamp is carried, never lost, unless the carry saturates
+        current  = model.find_beat(model.nco_beat);
+        previous = model.find_beat(model.nco_beat - 1);
+        if (current != null && previous != null && !current.is_start() && ous_abs(
+                current.nco_carry
+            ) < (longint'(1) <<< (OUS_CARRY_W - 1)) - 1) begin
+          if (current.nco_phase + current.nco_carry !=
+              previous.nco_phase + previous.instants * previous.nco_step_used - BeatSpan
+              + previous.nco_adjust + previous.nco_carry)
+            continuity_bad++;
+          else if (current.nco_carry != 0) carried++;
+        end
+
+        if (model.out_sf[OUS_SF_ACTIVE]) begin
+          if (model.out_sf[OUS_SF_START]) begin
+            if (model.out_cnt < 1 || model.out_cnt > 7) start_bad++;
+          end else begin
+            if (model.out_cnt < 2 || model.out_cnt > 7) count_bad++;
+            checked++;
+          end
+          for (int j = 0; j < int'(model.out_cnt); j++) begin
+            rounded = (model.out_z[j] + 2) >>> 2;
+            if (rounded > 127) rounded = 127;
+            if (rounded < -128) rounded = -128;
+            if ($signed(
+                    model.out_sample[j]
+                ) != rounded || model.out_bit[j] != (model.out_z[j] >= 0))
+              sample_bad++;
+          end
+        end
+      end
+    end
+    for (int c = 0; c < 40; c++) run_cycle(random_adc(31), 0, 0);
+    check(checked > 300, "slot counts: beats were checked");
+    check(count_bad == 0, "slot counts: 2 to 7 on every active beat after the start beat");
+    check(start_bad == 0, "slot counts: 1 to 7 on a start beat");
+    check(sample_bad == 0, "stream sample is z rounded and saturated, bit is its sign");
+    check(applied > 100, "slot counts: the loop was closed");
+    check(carried > 0 && continuity_bad == 0, "phase plus carry is continuous between start beats");
+  endfunction
+
+  // Zero input keeps the closed loop still; random input moves it
+  function void test_zero_input(bit zero);
+    longint start_beat;
+    longint start_phase;
+    longint step_value;
+    int applied;
+    int moved;
+    int position_bad;
+    int step_bad;
+    int saturated_before;
+    ous_beat start_record;
+    reset_all();
+    for (int c = 0; c < 4; c++) run_cycle(constant_adc(0), 0, 0);
+    saturated_before = step_sat_count;
+    step_value = 24'h6A0F31;
+    set_zone(step_value, 0, 0, 0);
+    applied = 0;
+    moved = 0;
+    position_bad = 0;
+    step_bad = 0;
+    start_beat = -1;
+    start_phase = 0;
+    for (int c = 0; c < 160; c++) begin
+      run_cycle(zero ? constant_adc(0) : random_adc(31), c >= 3 && c < 100, 0);
+      if (model.nco_loop_applied) begin
+        applied++;
+        if (model.nco_adjust != 0 || model.nco_dstep != 0) moved++;
+      end
+      if (model.out_sf[OUS_SF_START]) begin
+        start_beat   = model.out_beat;
+        start_record = model.find_beat(start_beat);
+        start_phase  = start_record.nco_phase;
+      end
+      if (model.out_sf[OUS_SF_ACTIVE] && start_beat >= 0) begin
+        for (int j = 0; j < int'(model.out_cnt); j++) begin
+          if (start_phase + longint'(model.out_slot_bidx[j]) * step_value !=
+              longint'(model.out_beat - start_beat) * BeatSpan + model.out_instant[j])
+            position_bad++;
+        end
+        if (model.find_beat(model.out_beat).nco_step_used != step_value) step_bad++;
+      end
+    end
+    if (zero) begin
+      check(applied > 80, "zero input: loop results were applied");
+      check(moved == 0, "zero input: A and dS stay 0");
+      check(position_bad == 0, "zero input: instants stay at P_s + k S");
+      check(step_bad == 0, "zero input: step stays at the zone step");
+      check(step_sat_count == saturated_before, "zero input: no step clamp");
+    end else begin
+      check(applied > 80 && moved > 0, "random input: the closed loop moves");
+      check(position_bad > 0, "random input: instants leave P_s + k S");
+    end
+  endfunction
+
+  // First applied loop result comes exactly OUS_LAT_LOOP beats after hand-off,
+  // also when a sector starts while results of the previous one are in flight
+  function void test_loop_delay();
+    longint first_applied[2];
+    int sector;
+    int value_bad;
+    ous_beat source;
+    reset_all();
+    set_zone(24'h700000, 0, 3, 8);
+    first_applied[0] = -1;
+    first_applied[1] = -1;
+    value_bad = 0;
+    for (int c = 0; c < 120; c++) begin
+      run_cycle(random_adc(25), (c >= 5 && c < 40) || (c >= 41 && c < 80), 0);
+      if (model.nco_loop_applied) begin
+        sector = (model.nco_beat < 41) ? 0 : 1;
+        if (first_applied[sector] < 0) first_applied[sector] = model.nco_beat;
+        source = model.find_beat(model.nco_beat - OUS_LAT_LOOP);
+        if (source == null || source.loop_adjust != model.nco_adjust ||
+            source.loop_dstep != model.nco_dstep)
+          value_bad++;
+      end
+    end
+    check(first_applied[0] == 5 + OUS_LAT_LOOP,
+          "loop delay: first result applied 9 beats after hand-off");
+    check(first_applied[1] == 41 + OUS_LAT_LOOP,
+          "loop delay: results of the previous sector are discarded");
+    check(value_bad == 0, "loop delay: the NCO applies the result of beat t-9");
+  endfunction
+
+  // Equalizer against a direct convolution of the whole FE output sequence
+  function void test_equalizer();
+    ous_fse_model unit;
+    ous_beat beat;
+    bit [31:0] zone[32];
+    int taps[16];
+    int v[400];
+    longint acc;
+    longint expected;
+    int wrong;
+    unit = new();
+    beat = new();
+    for (int w = 0; w < 32; w++) zone[w] = '0;
+    for (int m = 0; m < 16; m++) begin
+      taps[m] = $urandom_range(1023) - 512;
+      if (m % 2 == 0) zone[OUS_ZW_FSE_TAP0+m/2][9:0] = taps[m][9:0];
+      else zone[OUS_ZW_FSE_TAP0+m/2][25:16] = taps[m][9:0];
+    end
+    for (int n = 0; n < 400; n++) v[n] = $urandom_range(255) - 128;
+    wrong = 0;
+    for (int b = 0; b < 50; b++) begin
+      beat.clear(b);
+      if (b == 10) begin
+        beat.sf = (4'b1 << OUS_SF_START) | (4'b1 << OUS_SF_ACTIVE);
+        unit.capture(zone);
+      end
+      for (int i = 0; i < 8; i++) beat.fe_v[i] = v[8*b+i];
+      unit.process(beat);
+      for (int i = 0; i < 8; i++) begin
+        acc = 0;
+        if (b >= 10) begin
+          for (int m = 0; m < 16; m++) if (8 * b + i - m >= 0) acc += taps[m] * v[8*b+i-m];
+        end
+        expected = (acc + 128) >>> 8;
+        if (expected > 511) expected = 511;
+        if (expected < -512) expected = -512;
+        if (beat.fse_y[i] != expected) wrong++;
+      end
+    end
+    check(wrong == 0, "equalizer: new taps on the whole start beat, history kept");
+  endfunction
+
+  // Dropout flags from the beat that completes the count until the first healthy beat
+  function void test_dropout();
+    ous_beat record;
+    int hold_bad;
+    bit expected;
+    reset_all();
+    set_zone(24'h800000, 16'hFFFF, 0, 0);
+    dropout_ctrl = (32'd3 << 16) | 32'd200;
+    for (int c = 0; c < 50; c++) begin
+      run_cycle((c >= 20 && c < 26) || (c >= 30 && c < 32) ? constant_adc(1) : constant_adc(9),
+                c >= 5, 0);
+    end
+    hold_bad = 0;
+    for (int b = 15; b < 40; b++) begin
+      record   = model.find_beat(b);
+      expected = (b >= 22 && b < 26);
+      if (record == null || record.hold != expected || record.defect != expected) hold_bad++;
+    end
+    check(hold_bad == 0, "dropout: defect from the third low beat to the last");
+  endfunction
+
+  // Raised cosine with a roll-off of 0.5, period in samples
+  function real raised_cosine(real t, real period);
+    real x;
+    real pi;
+    pi = 3.141592653589793;
+    x  = t / period;
+    if (x == 0.0) return 1.0;
+    if ((1.0 - x * x) < 1.0e-9 && (1.0 - x * x) > -1.0e-9) return 0.0;
+    return ($sin(pi * x) / (pi * x)) * $cos(pi * 0.5 * x) / (1.0 - x * x);
+  endfunction
+
+  // Clean readback at a baud period of 2.3 samples, zone step 400 ppm off and a
+  // phase offset of 0.37 T. The closed loop must pull the instants onto the
+  // bauds; the open loop, as a control, must not.
+  function void test_lock(bit closed);
+    localparam int Bauds = 4000;
+    localparam int First = 10;
+    localparam int Last = 1150;
+    real period;
+    real offset;
+    real signal;
+    real time_now;
+    real baud_position;
+    real error;
+    real square_sum;
+    int measured;
+    int nearest;
+    int quantized;
+    bit symbols[Bauds];
+    bit [47:0] adc;
+    reset_all();
+    period = 2.3;
+    offset = 0.37 * period;
+    set_zone(longint'(period * (1.0 + 400.0e-6) * 4194304.0), closed ? 0 : 16'hFFFF, 7, 6);
+    stage[OUS_ZW_TARGET] = 32'd100;
+    for (int k = 0; k < Bauds; k++) symbols[k] = $urandom_range(1);
+    square_sum = 0.0;
+    measured   = 0;
+    for (int c = 0; c < Last + 50; c++) begin
+      for (int i = 0; i < 8; i++) begin
+        time_now = (c - First) * 8.0 + i;
+        nearest  = int'($floor((time_now - offset) / period));
+        signal   = 0.0;
+        for (int k = nearest - 8; k <= nearest + 8; k++) begin
+          if (k >= 0 && k < Bauds)
+            signal += (symbols[k] ? 25.0 : -25.0) * raised_cosine(
+                time_now - offset - k * period, period
+            );
+        end
+        quantized = int'($floor(signal + 0.5));
+        if (quantized > 31) quantized = 31;
+        if (quantized < -32) quantized = -32;
+        adc[6*i+:6] = quantized[5:0];
+      end
+      run_cycle(adc, c >= First && c < Last, 0);
+      if (model.out_sf[OUS_SF_ACTIVE] && model.out_beat > (First + Last) / 2) begin
+        for (int j = 0; j < int'(model.out_cnt); j++) begin
+          baud_position = ((model.out_beat - First) * 8.0 + model.out_instant[j] / 4194304.0
+                           - offset) / period;
+          error = baud_position - $floor(baud_position + 0.5);
+          square_sum += error * error;
+          measured++;
+        end
+      end
+    end
+    if (closed) begin
+      check(measured > 1000 && $sqrt(square_sum / measured) < 0.02,
+            "clean readback: closed loop locks within 2% T RMS");
+    end else begin
+      check(measured > 1000 && $sqrt(square_sum / measured) > 0.1,
+            "clean readback: open loop drifts past 10% T RMS");
+    end
+  endfunction
+
+  // A start beat and an end beat leave exactly Latency cycles after entering
+  function void test_latency();
+    int start_cycle;
+    int end_cycle;
+    int seen_start;
+    int seen_end;
+    int wrong;
+    reset_all();
+    set_zone(24'h800000, 16'hFFFF, 0, 0);
+    start_cycle = 11;
+    end_cycle = 29;
+    seen_start = -1;
+    seen_end = -1;
+    wrong = 0;
+    for (int c = 0; c < 80; c++) begin
+      run_cycle(random_adc(10), c >= start_cycle && c < end_cycle, 0);
+      if (model.out_sf[OUS_SF_START]) begin
+        if (seen_start >= 0) wrong++;
+        seen_start = c;
+      end
+      if (model.out_sf[OUS_SF_END]) begin
+        if (seen_end >= 0) wrong++;
+        seen_end = c;
+      end
+    end
+    check(Latency == 35, "latency: the include files give 35 cycles");
+    check(seen_start == start_cycle + 35, "latency: start beat after exactly 35 cycles");
+    check(seen_end == end_cycle + 35, "latency: end beat after exactly 35 cycles");
+    check(wrong == 0, "latency: one start and one end on the bus");
+  endfunction
+
+  // Sync mark planted at baud position, with mu 0 everywhere at a step of 2
+  function void run_sync_case(int position, int flips, int tolerance, bit expect_found,
+                              string what);
+    localparam int Bauds = 160;
+    localparam int First = 41;
+    localparam int Length = 24;
+    bit planted[Bauds];
+    bit [31:0] mark;
+    int sample[8];
+    int baud;
+    int verdicts;
+    int verdict_found;
+    int verdict_miss;
+    int stream_bad;
+    longint start_phase;
+    ous_beat start_record;
+
+    reset_all();
+    set_zone(24'h800000, 16'hFFFF, 0, 0);
+    mark = 32'hB5E3_1C96;
+    sync_pattern = mark;
+    sync_ctrl = (32'(tolerance) << OUS_SYNC_TOL_LSB) | 32'd1;
+    sync_window = (32'(Length) << 16) | 32'(First);
+    for (int k = 0; k < Bauds; k++) planted[k] = $urandom_range(1);
+    for (int i = 0; i < 32; i++) planted[position-i] = mark[i];
+    for (int i = 0; i < flips; i++) planted[position-3*i-1] = !planted[position-3*i-1];
+
+    verdicts = 0;
+    verdict_found = 0;
+    verdict_miss = 0;
+    stream_bad = 0;
+    start_phase = -1;
+    for (int c = 0; c < 5 + Bauds / 4 + 50; c++) begin
+      for (int i = 0; i < 8; i++) begin
+        baud = (c - 5) * 4 + i / 2;
+        sample[i] = 0;
+        if (i % 2 == 0 && baud >= 0 && baud < Bauds) sample[i] = planted[baud] ? 20 : -20;
+      end
+      run_cycle(pack(sample), c >= 5 && c < 5 + Bauds / 4, 0);
+      if (model.out_sf[OUS_SF_START]) begin
+        start_record = model.find_beat(model.out_beat);
+        start_phase  = start_record.nco_phase;
+      end
+      if (model.out_sf[OUS_SF_ACTIVE]) begin
+        for (int j = 0; j < int'(model.out_cnt); j++) begin
+          baud = model.out_slot_bidx[j];
+          if (baud >= Bauds || $signed(
+                  model.out_sample[j]
+              ) != (planted[baud] ? 20 : -20) || model.out_bit[j] != planted[baud])
+            stream_bad++;
+        end
+      end
+      if (model.out_sf[OUS_SF_END]) begin
+        verdicts++;
+        verdict_found = model.out_sync_found;
+        verdict_miss  = model.out_sync_miss;
+      end
+    end
+    check(start_phase == 0, {what, ": first sector after reset starts at phase 0"});
+    check(stream_bad == 0, {what, ": stream samples and bits follow the ADC"});
+    check(verdicts == 1, {what, ": one end beat"});
+    if (expect_found) begin
+      check(found_count == 1 && miss_count == 0 && verdict_found && !verdict_miss, {
+            what, ": mark found"});
+      check(found_bidx == position && found_time == 128 * position, {
+            what, ": stamp is the baud index and timestamp of the last bit"});
+    end else begin
+      check(found_count == 0 && miss_count == 1 && !verdict_found && verdict_miss, {
+            what, ": sync miss"});
+    end
+  endfunction
+
+  function void test_sync();
+    run_sync_case(41, 0, 0, 1, "sync at the first window position");
+    run_sync_case(64, 0, 0, 1, "sync at the last window position");
+    run_sync_case(40, 0, 0, 0, "sync one baud before the window");
+    run_sync_case(65, 0, 0, 0, "sync one baud after the window");
+    run_sync_case(50, 2, 2, 1, "sync with two errors at tolerance 2");
+    run_sync_case(50, 2, 1, 0, "sync with two errors at tolerance 1");
+  endfunction
+
+  // Worked example: g0 100, g1 50, g2 -20 on z = -60, -20, 40, 0
+  function void test_slicer();
+    ous_tl_model unit;
+    ous_beat beat;
+    bit [31:0] zone[32];
+    int z[4];
+    z[0] = -60;
+    z[1] = -20;
+    z[2] = 40;
+    z[3] = 0;
+    unit = new();
+    beat = new();
+    for (int w = 0; w < 32; w++) zone[w] = '0;
+    zone[OUS_ZW_TARGET] = {2'b00, 10'(-20), 10'(50), 10'(100)};
+    zone[OUS_ZW_LOOP_GAIN] = {2'b00, 5'd2, 5'd1, 5'd12, 5'd3, 5'd10, 5'd4};
+    zone[OUS_ZW_GEAR] = {16'd200, 16'd100};
+    unit.capture(zone);
+
+    beat.clear(0);
+    beat.sf = (4'b1 << OUS_SF_START) | (4'b1 << OUS_SF_ACTIVE);
+    beat.slot_cnt = 4;
+    for (int j = 0; j < 4; j++) beat.slot_z[j] = z[j];
+    beat.epoch = 3;
+    unit.process(beat);
+    check(!beat.slot_bit[0] && beat.slot_bit[1] && !beat.slot_bit[2] && beat.slot_bit[3],
+          "slicer: decisions of the worked example");
+    check(
+        beat.slot_ideal[0] == -130 && beat.slot_ideal[1] == 70 && beat.slot_ideal[2] == -30 &&
+          beat.slot_ideal[3] == 30,
+        "slicer: ideal samples of the worked example");
+    check(beat.ted_sum == 121, "detector: sum of the worked example");
+    check(beat.gear == 0 && beat.loop_adjust == 121 * 65536 / 16 && beat.loop_dstep == 7,
+          "loop filter: gear 0 shifts");
+
+    // Next beat in gear 1 and a new epoch, so its first baud pairs with nothing
+    beat.clear(1);
+    beat.sf = 4'b1 << OUS_SF_ACTIVE;
+    beat.slot_cnt = 2;
+    beat.slot_z[0] = 100;
+    beat.slot_z[1] = 100;
+    beat.bidx = 150;
+    beat.epoch = 4;
+    unit.process(beat);
+    // a: th 50 - 20 = 30, so +1 twice; d = 100 + 50 + 20 = 170 then 100 + 50 - 20 = 130
+    check(beat.slot_ideal[0] == 170 && beat.slot_ideal[1] == 130,
+          "slicer: decisions carry across beats");
+    check(beat.ted_sum == ((100 * 170 - 100 * 130) >>> 6), "detector: pair across epochs left out");
+    check(
+        beat.gear == 1 && beat.loop_adjust == (((100 * 170 - 100 * 130) >>> 6) * 65536) >>> 3
+          && beat.loop_dstep == ((((100 * 170 - 100 * 130) >>> 6) * 64) >>> 12),
+        "loop filter: gear 1 shifts");
+
+    // Gear 2 on a sum of 3142144 >>> 6, which saturates
+    zone[OUS_ZW_TARGET] = {2'b00, 10'd511, 10'(-512), 10'd511};
+    unit.capture(zone);
+    beat.clear(2);
+    beat.sf = (4'b1 << OUS_SF_START) | (4'b1 << OUS_SF_ACTIVE);
+    beat.slot_cnt = 7;
+    for (int j = 0; j < 7; j++) beat.slot_z[j] = (j % 4 < 2) ? 511 : -512;
+    beat.bidx  = 300;
+    beat.epoch = 5;
+    unit.process(beat);
+    check(beat.gear == 2 && beat.ted_sum == 32767, "detector: sum saturates to 16 bits");
+    check(beat.loop_adjust == 33554431 && beat.loop_dstep == 32767,
+          "loop filter: A and dS saturate to 26 and 16 bits");
+  endfunction
+
+  // Stamp of a mark with a fractional instant and a sample index about to wrap
+  function void test_sync_stamp();
+    ous_sm_model unit;
+    ous_beat beat;
+    unit = new();
+    beat = new();
+    unit.capture(32'h0000_0001, 32'h0000_0001, 32'h0008_0000);
+    beat.clear(0);
+    beat.sf = (4'b1 << OUS_SF_START) | (4'b1 << OUS_SF_ACTIVE);
+    beat.slot_cnt = 3;
+    beat.slot_bit[2] = 1;
+    beat.slot_lane[2] = 6;
+    beat.slot_mu[2] = 37;
+    beat.bidx = 0;
+    beat.sidx = 16'hFFF8;
+    unit.process(beat);
+    check(
+        unit.ev_found && unit.ev_bidx == 2 &&
+          unit.ev_time == (((32'hFFF8 + 6) * 64 + 37) & 32'h3F_FFFF),
+        "sync: stamp of a fractional instant near the sample index wrap");
+    beat.clear(1);
+    beat.sf = (4'b1 << OUS_SF_ACTIVE);
+    beat.slot_cnt = 3;
+    beat.slot_bit[0] = 1;
+    beat.slot_lane[0] = 1;
+    beat.bidx = 3;
+    beat.sidx = 0;
+    unit.process(beat);
+    check(!unit.ev_found && !unit.ev_miss, "sync: one mark a sector");
+    beat.clear(2);
+    beat.sf = (4'b1 << OUS_SF_END);
+    unit.process(beat);
+    check(beat.sync_found && !beat.sync_miss && !unit.ev_miss, "sync: verdict on the end beat");
+  endfunction
+
+  // DC update reaches the third beat after it; a gain load is used at once
+  function void test_front_end();
+    ous_beat record;
+    int values[6];
+    int expected;
+    longint gain_acc;
+    reset_all();
+    set_zone(24'h800000, 16'hFFFF, 0, 0);
+    stage[OUS_ZW_FE_CTRL] = (32'd1 << OUS_ZF_DC_EN) | (32'd3 << OUS_ZF_KDC_LSB);
+    for (int c = 0; c < 20; c++) run_cycle(constant_adc(10), c >= 5, 0);
+    for (int k = 0; k < 6; k++) begin
+      record = model.find_beat(4 + k);
+      values[k] = (record == null) ? -1 : record.fe_v[0];
+    end
+    check(values[0] == 40 && values[1] == 40 && values[2] == 40 && values[3] == 40,
+          "front end: DC update not seen before the third beat");
+    check(values[4] == 38, "front end: DC update of the start beat applies to beat b+3");
+
+    reset_all();
+    set_zone(24'h800000, 16'hFFFF, 0, 0);
+    stage[OUS_ZW_FE_CTRL] = (32'd1 << OUS_ZF_GAIN_LOAD) | (32'd1 << OUS_ZF_GAIN_EN) |
+                            (32'd4 << OUS_ZF_KGAIN_LSB) | 32'd50;
+    stage[OUS_ZW_FE_GAIN] = 32'h180;
+    for (int c = 0; c < 20; c++) run_cycle(constant_adc(10), c >= 5, 0);
+    for (int k = 0; k < 5; k++) begin
+      record = model.find_beat(4 + k);
+      values[k] = (record == null) ? -1 : record.fe_v[0];
+    end
+    gain_acc = (longint'(32'h180) << 8) + (((8 * 50 - 8 * 60) * 256) >>> 4);
+    expected = int'((160 * (gain_acc >> 8) + 512) >>> 10);
+    check(values[0] == 40 && values[1] == 60 && values[2] == 60 && values[3] == 60,
+          "front end: loaded gain is used from the start beat");
+    check(values[4] == expected, "front end: gain update of the start beat applies to beat b+3");
+  endfunction
+
+  // Asperity hold with hangover, and coasting NCO
+  function void test_hold();
+    ous_beat record;
+    int hold_bad;
+    int coast_bad;
+    reset_all();
+    set_zone(24'h7A0000, 0, 1, 2);
+    ta_ctrl = (32'd3 << 16) | 32'd100;
+    for (int c = 0; c < 90; c++) begin
+      run_cycle(c == 30 ? constant_adc(31) : random_adc(2), c >= 5 && c < 60, 0);
+    end
+    hold_bad  = 0;
+    coast_bad = 0;
+    for (int b = 26; b < 40; b++) begin
+      record = model.find_beat(b);
+      if (record == null || record.hold != (b >= 30 && b <= 34)) hold_bad++;
+      if (record != null && record.hold &&
+          (record.nco_adjust != 0 || record.nco_dstep != 0 || record.loop_applied ||
+           record.nco_step_next != record.nco_step_used))
+        coast_bad++;
+    end
+    check(hold_bad == 0, "hold: asperity beat, its neighbour and three hangover beats");
+    check(hold_count == 5, "hold: one event per active beat with hold");
+    check(coast_bad == 0, "hold: NCO coasts with A and dS at 0 and S frozen");
+  endfunction
+
+  // Zone-error sector carries no bauds and no sync verdict
+  function void test_zone_error();
+    int zone_error_seen;
+    int bauds;
+    reset_all();
+    set_zone(24'h800000, 16'hFFFF, 0, 0);
+    sync_ctrl = 32'd1;
+    sync_window = 32'h0010_0000;
+    zone_error_seen = 0;
+    bauds = 0;
+    for (int c = 0; c < 70; c++) begin
+      run_cycle(random_adc(20), c >= 4 && c < 12, 1);
+      if (model.out_sf == ((4'b1 << OUS_SF_START) | (4'b1 << OUS_SF_END) | (4'b1 << OUS_SF_ZERR)))
+        zone_error_seen++;
+      if (model.out_sf[OUS_SF_ACTIVE] || model.out_sf[OUS_SF_END] && !model.out_sf[OUS_SF_ZERR])
+        zone_error_seen += 100;
+      bauds += int'(model.out_cnt);
+    end
+    check(zone_error_seen == 1, "zone error: one start-end beat and nothing else");
+    check(bauds == 0, "zone error: no bauds");
+    check(found_count == 0 && miss_count == 0, "zone error: no sync verdict");
+  endfunction
+
+  initial begin
+    model  = new();
+    passed = 0;
+    failed = 0;
+    test_farrow();
+    test_open_loop_instants();
+    test_slot_counts();
+    test_zero_input(1);
+    test_zero_input(0);
+    test_loop_delay();
+    test_lock(1);
+    test_lock(0);
+    test_latency();
+    test_sync();
+    test_equalizer();
+    test_dropout();
+    test_slicer();
+    test_sync_stamp();
+    test_front_end();
+    test_hold();
+    test_zone_error();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "model self-test failed");
+    $finish;
+  end
+endmodule
