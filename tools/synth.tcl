@@ -29,9 +29,9 @@ set options [list -top $top]
 foreach dir $includes { lappend options -include $dir }
 foreach define $defines { lappend options -define $define }
 read_rtl {*}$options {*}$sources
+set_design_rules -same_polarity
 link_design $top
 read_sdc $sdc
-set_design_rules -same_polarity
 synthesize -effort medium
 
 write_verilog $out_dir/$top.v
