@@ -323,7 +323,7 @@ units and the tests depend on them.
   blocks that were accepted, not from the nominal window centre.
 - Hold wins at hand-off. The hand-off waits for the first beat without hold,
   and the jump is projected to that baud.
-- The deadline, a small ``|D|``, or a sector end before hand-off is an
+- The deadline, a small magnitude of ``D``, or a sector end before hand-off is an
   acquisition failure: ACQ_FAIL, the sector is bad, no jump is made, and
   tracking starts from the zone step.
 

@@ -90,8 +90,10 @@ Reset
 synchronizer, so the logic leaves reset on the second rising edge after
 ``rst_n`` rises. While ``rst_n`` is low and until that edge:
 
-- ``apb_pready`` is low, so no APB transfer completes, and an access started
-  in the first cycle after ``rst_n`` rises waits and then completes normally;
+- ``apb_pready`` is low, so no APB transfer completes. PREADY is driven from
+  a register, so it also stays low in the first cycle after that edge. An
+  access started in the first cycle after ``rst_n`` rises waits and then
+  completes normally;
 - ``axis_tvalid`` is low, ``axis_tlast`` and ``irq`` are low;
 - the read gate is ignored.
 
@@ -112,35 +114,40 @@ until the copy ends, and then completes as it would have.
 The slave answers with PSLVERR, and with no effect and read data 0, for an
 unmapped or unaligned address, a write to a read-only register, and a
 write to the zone table with PSTRB other than 0xF. Register writes honour
-PSTRB byte by byte. PPROT is ignored.
+PSTRB byte by byte, so a commit needs PSTRB bit 0, and a write with PSTRB 0
+has no effect and no error. PSTRB is ignored on reads. PPROT is ignored.
+A read returns the register's value in the cycle PREADY is high.
+
+The zone table RAM is not cleared by reset, so a word that was never
+written reads an unknown value.
 
 Register map
 ------------
 
-============ ====== ===== ==================================================
-name         offset access description
-============ ====== ===== ==================================================
-ID           0x000  RO    0x4F550100
-CONFIG       0x004  RO    [1:0] reader count
-STATUS       0x008  W1C   sticky status bits (below)
-IRQ_EN       0x00C  RW    interrupt enables, one per STATUS bit
-ZONE_COMMIT  0x010  WO    [3:0] zone to commit; reads 0
-ZONE_ACTIVE  0x014  RO    [15:0] live bank of each zone
-ZONE_VALID   0x018  RO    [15:0] valid bit of each zone
-ZONE_INVAL   0x01C  WO    [15:0] write 1 to mark zones invalid; reads 0
-SEQ_STATUS   0x020  RO    sequencer state (below)
-SYNC_PATTERN 0x024  RW    32-bit sync pattern, bit 0 the last bit
-SYNC_CTRL    0x028  RW    [0] enable, [13:8] Hamming tolerance
-SYNC_WINDOW  0x02C  RW    [15:0] first baud, [31:16] length in bauds
-TA_CTRL      0x030  RW    [9:0] asperity threshold, [23:16] hangover beats
-DROPOUT_CTRL 0x034  RW    [13:0] dropout threshold, [23:16] beat count
-SYNC_INDEX   0x040  RO    [15:0] baud index of the mark's last bit
-SYNC_TIME    0x044  RO    [21:6] sample index, [5:0] mu (1/64 sample)
-SECTOR_INFO  0x048  RO    result of the last closed sector (below)
-SECTOR_COUNT 0x04C  RO    [15:0] TLAST beats written to the FIFO
-NCO_STEP     0x050  RO    [23:0] the NCO step register
-zone table   0x800  RW    shadow bank of zone z, word w at 0x800+128z+4w
-============ ====== ===== ==================================================
+============= ====== ====== ==================================================
+name          offset access  description
+============= ====== ====== ==================================================
+ID            0x000  RO     0x4F550100
+CONFIG        0x004  RO     [1:0] reader count
+STATUS        0x008  W1C    sticky status bits (below)
+IRQ_EN        0x00C  RW     interrupt enables, one per STATUS bit
+ZONE_COMMIT   0x010  WO     [3:0] zone to commit; reads 0
+ZONE_ACTIVE   0x014  RO     [15:0] live bank of each zone
+ZONE_VALID    0x018  RO     [15:0] valid bit of each zone
+ZONE_INVAL    0x01C  WO     [15:0] write 1 to mark zones invalid; reads 0
+SEQ_STATUS    0x020  RO     sequencer state (below)
+SYNC_PATTERN  0x024  RW     32-bit sync pattern, bit 0 the last bit
+SYNC_CTRL     0x028  RW     [0] enable, [13:8] Hamming tolerance
+SYNC_WINDOW   0x02C  RW     [15:0] first baud, [31:16] length in bauds
+TA_CTRL       0x030  RW     [9:0] asperity threshold, [23:16] hangover beats
+DROPOUT_CTRL  0x034  RW     [13:0] dropout threshold, [23:16] beat count
+SYNC_INDEX    0x040  RO     [15:0] baud index of the mark's last bit
+SYNC_TIME     0x044  RO     [21:6] sample index, [5:0] mu (1/64 sample)
+SECTOR_INFO   0x048  RO     result of the last closed sector (below)
+SECTOR_COUNT  0x04C  RO     [15:0] TLAST beats written to the FIFO
+NCO_STEP      0x050  RO     [23:0] the NCO step register
+zone table    0x800  RW     shadow bank of zone z, word w at 0x800+128z+4w
+============= ====== ====== ==================================================
 
 Every register resets to 0 except ID and CONFIG. Bits not listed read 0
 and ignore writes.
@@ -185,31 +192,31 @@ rewrites every word it needs before the next commit.
 
 Zone words:
 
-==== ========== ===========================================================
-word name       fields
-==== ========== ===========================================================
-0    STEP       [23:0] NCO step S, 2.22 samples per baud
-1    RSTEP      [23:0] reciprocal step 1/S, 0.24 (acquisition)
-2    FE_CTRL    [7:0] gain reference, [11:8] DC shift k_dc, [15:12] gain
-                shift k_g, [16] GAIN_LOAD, [17] DC loop enable, [18] gain
-                loop enable
-3    FE_GAIN    [11:0] gain loaded at sector start, 4.8
-4-11 FSE_TAP    tap 2i in [9:0] and tap 2i+1 in [25:16] of word 4+i
-12   FSE_CTRL   [3:0] main tap, [8] LMS enable, [15:12] LMS step shift
-13   TARGET     [9:0] g0, [19:10] g1, [29:20] g2, signed
-14   LOOP_GAIN  gear g: [10g+4:10g] kp shift, [10g+9:10g+5] ki shift
-15   GEAR       [15:0] first baud of gear 1, [31:16] first baud of gear 2
-16   ACQ_MODE   [15:0] HANDOFF baud for bypass, [16] BYPASS
-17   ACQ_WIN    [7:0] settle bauds, [15:8] window bauds, [17:16] block
-                (0: 4, 1: 8, 2: 16 bauds), [21:18] lag in blocks
-18   ACQ_LIMIT  [15:0] deadline baud, [31:16] minimum |D|
-19   ACQ_REF    [15:0] reference phase, 2^-16 of a quarter turn
-20   OFFSET     [8:0] reader 0 and [24:16] reader 1 phase offset, signed,
-                1/64 sample, within -128 to +128
-21-25 JEQ_TAP   word 21+i: joint tap m = i-2 of reader 0 in [9:0], of
-                reader 1 in [25:16], signed
-26-31           reserved, kept as storage
-==== ========== ===========================================================
+===== ========== ===========================================================
+word  name       fields
+===== ========== ===========================================================
+0     STEP       [23:0] NCO step S, 2.22 samples per baud
+1     RSTEP      [23:0] reciprocal step 1/S, 0.24 (acquisition)
+2     FE_CTRL    [7:0] gain reference, [11:8] DC shift k_dc, [15:12] gain
+                 shift k_g, [16] GAIN_LOAD, [17] DC loop enable, [18] gain
+                 loop enable
+3     FE_GAIN    [11:0] gain loaded at sector start, 4.8
+4-11  FSE_TAP    tap 2i in [9:0] and tap 2i+1 in [25:16] of word 4+i
+12    FSE_CTRL   [3:0] main tap, [8] LMS enable, [15:12] LMS step shift
+13    TARGET     [9:0] g0, [19:10] g1, [29:20] g2, signed
+14    LOOP_GAIN  gear g: [10g+4:10g] kp shift, [10g+9:10g+5] ki shift
+15    GEAR       [15:0] first baud of gear 1, [31:16] first baud of gear 2
+16    ACQ_MODE   [15:0] HANDOFF baud for bypass, [16] BYPASS
+17    ACQ_WIN    [7:0] settle bauds, [15:8] window bauds, [17:16] block
+                 (0: 4, 1: 8, 2: 16 bauds), [21:18] lag in blocks
+18    ACQ_LIMIT  [15:0] deadline baud, [31:16] minimum of the magnitude of D
+19    ACQ_REF    [15:0] reference phase, 2^-16 of a quarter turn
+20    OFFSET     [8:0] reader 0 and [24:16] reader 1 phase offset, signed,
+                 1/64 sample, within -128 to +128
+21-25 JEQ_TAP    word 21+i: joint tap m = i-2 of reader 0 in [9:0], of
+                 reader 1 in [25:16], signed
+26-31            reserved, kept as storage
+===== ========== ===========================================================
 
 Staging
 -------
@@ -247,5 +254,9 @@ zone select changed in the rise cycle       zone-error sector, then a copy
 read gate rises during a copy               zone-error sector
 read gate rises while the staging is stale  zone-error sector; no copy starts
                                             while the gate is high
+commit or ZONE_INVAL of the staged zone in  the sector starts on the old
+the rise cycle                              staging, which is still whole;
+                                            the staging is stale from the
+                                            next cycle
 status event and W1C clear in one cycle     the bit stays set
 =========================================== =================================

@@ -28,7 +28,7 @@ Register file, zone table, staging, read-gate sequencer and interrupt.
 signal              dir bits meaning
 =================== === ==== ============================================
 rd_gate, zone_sel   in  1, 4 top-level inputs, sampled with the ADC beat
-apb_*               in/out   APB4 slave
+apb_*               i/o      APB4 slave
 ctl_sf              out 4    flags of ADC beat b, valid in cycle b+1
 ctl_zone_stage      out 1024 staging copy, word w in [32w+31:32w]
 ctl_sync_pattern    out 32   SYNC_PATTERN register

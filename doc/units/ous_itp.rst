@@ -1,0 +1,208 @@
+NCO and interpolators
+=====================
+
+The interpolator unit (``ous_itp``) finds the baud instants of every beat
+and interpolates the equalizer output at them. It is built from the NCO
+(``ous_nco``), the sector bookkeeping (``ous_itp_seq``), a lane decoder
+(``ous_itp_lane_dec``) and one interpolator bank per reader
+(``ous_itp_bank``), which holds eight Farrow interpolators (``ous_farrow``,
+each with its ``ous_itp_mu_table``) and the compactor. Beat ``b`` is on
+``lad_*`` in cycle ``b + 27``, which is also the cycle in which the NCO
+works on it, and its slots leave on ``itp_*`` in cycle ``b + 31``.
+
+Pipeline
+--------
+
+The interpolators need samples 8 and 9 of the next beat, so they start one
+cycle after the NCO, when that beat is on ``lad_data``.
+
+====== ============================================= ===========================
+cycle  work                                          registered at the end
+====== ============================================= ===========================
+b+27   NCO recurrence, instants and count ``n``,     ``itp_phase``, ``itp_carry``,
+       step update                                   ``itp_step``, ``itp_cnt_s1``,
+                                                     ``itp_lane_s1``, ``itp_mu_s1``
+b+28   lane decode, window ``x_-1 .. x_9``,          ``itp_c1_s2`` .. ``itp_c3_s2``,
+       coefficients ``C1 .. C3``, powers of mu,      ``itp_pow1_s2`` .. ``itp_pow3_s2``,
+       baud and sample index, tracking               ``itp_bidx_s2``, ``itp_track_s2``
+b+29   ``T = C1 m1 + C2 m2 + C3 m3``                 ``itp_term_s3``
+b+30   ``z = sat_10(x + round(683 T / 2^22))``,      ``itp_slot_*``, ``itp_bidx``,
+       compactor                                     ``itp_sidx``, ``itp_track``
+====== ============================================= ===========================
+
+The slot lanes and phases, flags, epoch and indexes ride in registers next
+to the Farrow stages. Slots past the count, and every slot of a beat that
+is not active, carry 0 in data, lane and mu.
+
+The NCO recurrence
+------------------
+
+The recurrence takes the phase ``P`` and carry ``C`` of the previous beat
+and must produce the next ones in the same cycle. We keep it to one
+carry-save level, one carry-propagate add and a select, as follows.
+
+- The multiples ``k T`` for ``k = 1 .. 8`` are never computed in the loop.
+  ``S``, ``3S``, ``5S`` and ``7S`` are registers that the step update writes
+  together with ``S``, and the even multiples are shifts. The same four
+  multiples of the clamped zone step are registered every cycle from
+  ``cfg_step``, and a start beat selects them instead.
+- The count needs only ``P + k T`` (seven adds in parallel, whose top bits
+  say whether the instant is inside the beat). The same sums give the lane
+  and mu of every instant.
+- ``P``, the adjustment ``A`` in use and ``C`` in use are reduced to carry-save
+  form once. Each candidate ``R_k = P + k T + A + C`` is then one more
+  carry-save level and one add. From them we form, for every possible count
+  ``j``, ``V_j = R_j - 8`` and ``W_j = R_(j+1) - 16 + 1/64``, with the
+  constants folded into the carry-save step. ``W_j`` equals ``V_j - U``
+  with the clamp ``U = 8 - T - 1/64``, because ``R_(j+1) = R_j + T``.
+- A one-hot select by ``n`` gives ``V`` and ``W``. The sign of ``V`` and the
+  sign of ``W`` settle the clamp, so ``P_next`` is 0, ``U`` or ``V``, and
+  ``C_next`` is ``sat_26(V)``, ``sat_26(W)`` or 0.
+
+The step update runs beside the recurrence. A loop result registers ``dS``
+together with ``3 dS``, ``5 dS`` and ``7 dS``, so the new multiples of ``S``
+are one add each. The clamp tests ``S + dS`` against the limits and, when it
+fires, loads the constant multiples of the limit.
+
+A synthesis estimate of ``ous_nco`` alone at the ASAP7 slow corner (RVT
+cells, inputs 80 ps after the clock) closes the loop in about 1.4 ns, so it
+sits well inside the 3.0 ns cycle. The whole unit at 3.0 ns, with a fifth
+of the cycle left on either side of its ports, also meets timing. Its
+longest path is the product sum of the Farrow's second stage. Neither run
+went through place and route.
+
+Timing loop
+-----------
+
+A loop result for NCO beat ``t`` arrives on ``tl_loop_*`` in cycle
+``t + 35``. It is registered and used in cycle ``t + 36``, which is the NCO
+cycle of beat ``t + 9``. It is applied only if it is valid, its epoch equals
+the epoch of beat ``t + 9`` (the incremented one if that beat is a start
+beat), and beat ``t + 9`` has no hold. The unit does not check that beat
+``t`` was tracking and had no hold, because ``ous_tl`` raises the valid bit
+only for such beats. A result that is not applied leaves ``A`` and ``dS``
+at 0.
+
+The step is updated at the end of the NCO cycle, first match wins:
+
+1. a start beat without zone error loads the clamped zone step, also under
+   hold;
+2. hold keeps ``S``;
+3. otherwise ``S + dS`` is clamped to the legal range.
+
+``itp_step_sat`` is high for one cycle after a clamp, including the clamp of
+a zone step outside the range. ``itp_step`` is the ``S`` register itself.
+
+Indexes and tracking
+--------------------
+
+``ous_itp_seq`` restarts the baud index, the sample index and the tracking
+flag on every start beat and captures HANDOFF and BYPASS from
+``cfg_acq_mode`` when a start beat without zone error is on ``lad_sf``. The
+baud index of a beat is the sum of the counts of the earlier active beats of
+its sector, and the sample index advances by 8 every beat. In bypass mode the
+first active beat whose baud index is at least HANDOFF sets the tracking
+flag, which then stays set on every active beat until the next start.
+Acquisition mode is not built, so without BYPASS no beat is tracking.
+
+Interpolator bank
+-----------------
+
+A bank registers the beat under work with the last sample of the beat before
+it, and takes samples 8 and 9 from ``lad_data``. Lane ``i`` gets
+``x_(i-1) .. x_(i+2)`` and the mu of the instant in that lane (0 when the
+lane did not fire). The Farrow stages hold these widths:
+
+================== ======= ==========================================
+value              bits    range
+================== ======= ==========================================
+``C1``, ``C2``     14      within 12 x 512
+``C3``             14      within 8 x 512
+``m1``             10      ``16 mu``, at most 1008
+``m2``, ``m3``     10      from the table, at most 992 and 976
+``T``              27      within 2^24
+scaled sum         39      ``683 T + 2^21 + 2^22 x``
+================== ======= ==========================================
+
+Adding ``x`` at weight ``2^22`` before the shift gives the same result as
+adding it after the shift, and saves an add. The compactor picks, for slot
+``s``, the Farrow output of the lane of instant ``s``.
+
+The bank is instantiated once per reader. The reader offsets of ``ous_2r``
+(``cfg_offset``) are not applied yet, so with ``READERS = 2`` both banks use
+the phases of reader 0.
+
+Reset
+-----
+
+Reset clears ``S``, ``P``, ``C``, the epoch, the indexes and every flag and
+slot register. The registered zone-step multiples and the sample registers
+stay out of reset and follow their inputs through it, so a start beat in
+the first cycle after reset loads the right step.
+
+After reset ``S`` is 0. The first beat without hold then takes rule 3, so
+``S`` becomes OUS_STEP_MIN and ``itp_step_sat`` pulses. With a zero step all
+instants of a beat fall on ``P``, and we count seven of them, which leaves
+the next phase at 0. No such beat is active, so none of this reaches the
+slots.
+
+Rules taken where the specification is silent
+---------------------------------------------
+
+=========================== ===================================================
+case                        rule in the RTL and the model
+=========================== ===================================================
+OUS_STEP_MAX                24'h3C0000 is 0.9375 samples in 2.22, below
+                            OUS_STEP_MIN. The upper limit is taken as 3.75
+                            samples (24'hF00000) until the include file is
+                            corrected.
+zone STEP out of range      clamped on load, and STEP_SAT pulses
+step below 8/7              only the zero step after reset, ``n`` is 7
+start beat with zone error  the epoch increments and ``C`` is dropped, ``S``
+                            is not loaded
+indexes before first start  not defined, the testbench does not compare them
+=========================== ===================================================
+
+Verification
+------------
+
+The unit testbench (``dv/unit/itp``) drives beats, sector flags, hold and
+zone fields, and plays the part of ``ous_tl``: it sends the loop result of
+beat ``t`` in cycle ``t + 35`` whenever the model marks beat ``t`` tracking
+and without hold, with the model's epoch, unless the test corrupts it. Its
+model (``itp_ref_pkg``) is written from the datapath specification with
+plain integer arithmetic. Every beat we compare the whole slot bus, the
+indexes, epoch, tracking, flags and hold, and every cycle ``P``, ``C``,
+``S``, the epoch and the STEP_SAT pulse. Each test also fails if the case
+it is meant to reach never happened. ``make test-itp`` runs them with fixed
+seeds, two of them from a random register state.
+
+============ ===================================================================
+test         what it reaches
+============ ===================================================================
+boundary     instants on lane boundaries with zero fraction, and an instant
+             exactly at the end of a beat (steps 2, 1.5 and 4/3)
+adj_clamp    adjustments of +8 and -8 samples, clamped both ways with carry,
+             and runs of them that saturate the carry
+step_sat     ``S`` driven into both limits, zone steps at, below and above them
+seven        one-beat sectors at the smallest step (7 slots, then an end beat
+             with none)
+hold_track   hold during tracking freezes ``S`` and discards loop results,
+             also hold from reset
+epoch        back-to-back sectors and corrupted epochs discard loop results
+start_hold   a start beat under hold loads the zone step
+reset        reset in mid-sector, and a start beat in the first cycle after it
+random       random sectors, steps, holds, zone errors and loop results
+============ ===================================================================
+
+The checker ``ous_itp_chk`` is bound to every instance of the unit and
+asserts:
+
+- the slot count equals the number of instants of the beat on active beats,
+  counted from ``P`` and ``T`` in the checker, and empty slots are 0;
+- ``P_next + C_next = Q + A + C`` whenever ``V`` fits the carry, except on a
+  start beat, and ``P_next`` never exceeds the clamp;
+- ``S`` is unchanged while hold is asserted, except on a start beat, equals
+  the clamped zone step after a start beat, and lies in the legal range
+  after the first load;
+- timestamps rise strictly within a sector, modulo 2^22.
