@@ -162,6 +162,10 @@ instant in the current beat, always in [0, 8)), a carry ``C`` (26-bit signed,
 3.22) and the epoch ``E`` (4 bits). Values below are in units of 2^-22 sample.
 
 After reset ``S`` is 2.0 (``OUS_STEP_RESET``), and ``P``, ``C`` and ``E`` are 0.
+The baud and sample indexes are undefined until the first start beat. The
+NCO registers the multiples of the zone step one cycle ahead of the start
+beat, which is safe because the capture lock keeps the staging steady from
+the rise until every unit has captured.
 A zone-error beat is not a start beat for the NCO or any later unit. It is
 treated as a beat that is not active.
 
@@ -189,8 +193,9 @@ so the first instant of the next beat is never before that beat starts.
 The part of ``A`` that the clamp holds back is kept in ``C`` and applied on
 the following beats, so phase is never lost. ``A``, ``dS`` and ``C`` act only
 on active beats. On any other beat, the start beat included, they are
-treated as 0, so ``P_next = Q`` and ``S`` keeps its value (apart from the
-start-beat load). The start beat therefore begins at ``P < 3.75`` samples,
+treated as 0, so ``P_next = Q``, ``C`` is cleared, and ``S`` keeps its value
+(apart from the start-beat load). On an active beat with hold, ``A`` and
+``dS`` are 0 but ``C`` still acts. The start beat therefore begins at ``P < 3.75`` samples,
 and every active beat has at least two instants.
 
 Step update at the end of beat ``t``, first match wins:
@@ -298,7 +303,9 @@ timestamp of baud ``k``.
 With sync enabled, a sector in which no mark was accepted by the time the
 window closes, or by its end (whether or not the window ever opened), is a
 sync miss. The miss is decided at the first of these two moments: after the beat whose
-bauds bring the baud count to ``start + length``, or on the end beat. A
+bauds bring the baud count to ``start + length`` (a 17-bit sum, so a window
+that reaches past the 16-bit index never closes before the end beat), or on
+the end beat. A
 miss marks the sector bad. With sync disabled there is no mark and no miss,
 and a zone-error sector has no verdict. The window compares use the 16-bit
 baud index.

@@ -149,7 +149,8 @@ NCO_STEP      0x050  RO     [23:0] the NCO step register
 zone table    0x800  RW     shadow bank of zone z, word w at 0x800+128z+4w
 ============= ====== ====== ==================================================
 
-Every register resets to 0 except ID and CONFIG. Bits not listed read 0
+Every register resets to 0 except ID, CONFIG and NCO_STEP, which reads the
+NCO's reset step of 2.0 (0x800000). Bits not listed read 0
 and ignore writes.
 
 STATUS bits. Each is set by its event and cleared by writing 1. When an

@@ -114,7 +114,7 @@ class ous_beat;
     return sf[OUS_SF_ZERR];
   endfunction
 
-  // Start beat on which the units capture their fields
+  // Start beat without zone error, the only start any unit acts on
   function bit is_capture();
     return sf[OUS_SF_START] && !sf[OUS_SF_ZERR];
   endfunction

@@ -84,7 +84,7 @@ class ous_dp_model;
     for (int i = 0; i < 64; i++) ring[i].clear(-1);
     cycle_count = 0;
     clear_outputs();
-    step = '0;
+    step = OUS_STEP_RESET;
   endfunction
 
   // Record of beat b; beats before the first cycle are empty bubbles

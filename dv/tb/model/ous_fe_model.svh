@@ -10,9 +10,12 @@ class ous_fe_model;
   bit [31:0] ta_ctrl;
   bit [31:0] dropout_ctrl;
 
-  // Accumulator after the update of beats b-1, b-2 and b-3 (index 0 newest)
-  longint dc_after[3];
-  longint gain_after[3];
+  // Accumulators in use, and the updates of beats b-1, b-2 and b-3 still to
+  // be added (index 0 newest)
+  longint dc_acc;
+  longint gain_acc;
+  longint dc_step[3];
+  longint gain_step[3];
 
   // Detector state
   longint previous_sum;
@@ -28,9 +31,11 @@ class ous_fe_model;
     fe_gain = '0;
     ta_ctrl = '0;
     dropout_ctrl = '0;
+    dc_acc = 0;
+    gain_acc = longint'(OUS_GAIN_RESET);
     for (int i = 0; i < 3; i++) begin
-      dc_after[i]   = 0;
-      gain_after[i] = longint'(OUS_GAIN_RESET);
+      dc_step[i]   = 0;
+      gain_step[i] = 0;
     end
     previous_sum = 0;
     hang_left = 0;
@@ -48,8 +53,6 @@ class ous_fe_model;
   function bit process(ous_beat beat);
     longint sample[OUS_LANES];
     longint u[OUS_LANES];
-    longint dc_used;
-    longint gain_used;
     longint dcq;
     longint gain;
     longint raw_sum;
@@ -63,21 +66,17 @@ class ous_fe_model;
     longint e_dc;
     longint mag;
     longint e_g;
-    longint dc_new;
-    longint gain_new;
     bit update;
 
-    // Gain load replaces the accumulator and every update still in flight
+    // Update of beat b-3. A gain load replaces it, and the updates of beats
+    // b-2 and b-1 are still added to the loaded value on the next two beats.
+    dc_acc = ous_sat(dc_acc + dc_step[2], OUS_DC_ACC_W);
+    gain_acc = ous_usat(gain_acc + gain_step[2], OUS_GAIN_ACC_W);
     if (beat.is_capture() && fe_ctrl[OUS_ZF_GAIN_LOAD]) begin
-      for (int i = 0; i < 3; i++) begin
-        gain_after[i] = ous_field(fe_gain, 0, OUS_GAIN_W) <<< 8;
-      end
+      gain_acc = ous_field(fe_gain, 0, OUS_GAIN_W) <<< 8;
     end
-
-    dc_used = dc_after[2];
-    gain_used = gain_after[2];
-    dcq = dc_used >>> 4;
-    gain = gain_used >>> 8;
+    dcq = dc_acc >>> 4;
+    gain = gain_acc >>> 8;
 
     // Offset and gain
     raw_sum = 0;
@@ -97,8 +96,8 @@ class ous_fe_model;
     // Asperity detector
     short_avg = raw_sum + previous_sum;
     previous_sum = raw_sum;
-    ta_thresh = ous_field(ta_ctrl, 0, 10);
-    ta_hang = int'(ous_field(ta_ctrl, 16, 8));
+    ta_thresh = ous_field(ta_ctrl, OUS_TA_THRESH_LSB, OUS_TA_THRESH_W);
+    ta_hang = int'(ous_field(ta_ctrl, OUS_TA_HANG_LSB, OUS_TA_HANG_W));
     if (ta_thresh != 0 && ous_abs(short_avg) > ta_thresh) begin
       beat.asperity = 1;
       hang_left = ta_hang;
@@ -110,8 +109,8 @@ class ous_fe_model;
     end
 
     // Dropout detector
-    do_thresh = ous_field(dropout_ctrl, 0, OUS_DO_SUM_W);
-    do_count  = int'(ous_field(dropout_ctrl, 16, 8));
+    do_thresh = ous_field(dropout_ctrl, OUS_DO_THRESH_LSB, OUS_DO_THRESH_W);
+    do_count  = int'(ous_field(dropout_ctrl, OUS_DO_COUNT_LSB, OUS_DO_COUNT_W));
     if (do_count == 0) do_count = 1;
     low = (do_thresh != 0) && (u_mag < do_thresh);
     if (low) begin
@@ -125,27 +124,19 @@ class ous_fe_model;
 
     // Loop updates
     update = beat.is_active() && !beat.hold;
-    dc_new = dc_after[0];
-    gain_new = gain_after[0];
+    dc_step[2] = dc_step[1];
+    dc_step[1] = dc_step[0];
+    dc_step[0] = 0;
+    gain_step[2] = gain_step[1];
+    gain_step[1] = gain_step[0];
+    gain_step[0] = 0;
     if (update && fe_ctrl[OUS_ZF_DC_EN]) begin
-      dc_new = ous_sat(dc_new + (e_dc >>> ous_field(fe_ctrl, OUS_ZF_KDC_LSB, OUS_ZF_KSH_W)),
-                       OUS_DC_ACC_W);
+      dc_step[0] = e_dc >>> ous_field(fe_ctrl, OUS_ZF_KDC_LSB, OUS_ZF_KSH_W);
     end
     if (update && fe_ctrl[OUS_ZF_GAIN_EN]) begin
       e_g = 8 * ous_field(fe_ctrl, OUS_ZF_GREF_LSB, OUS_ZF_GREF_W) - mag;
-      gain_new = ous_usat(
-          gain_new + ((e_g * 256) >>> ous_field(
-              fe_ctrl, OUS_ZF_KGAIN_LSB, OUS_ZF_KSH_W
-          )),
-          OUS_GAIN_ACC_W
-      );
+      gain_step[0] = (e_g * 256) >>> ous_field(fe_ctrl, OUS_ZF_KGAIN_LSB, OUS_ZF_KSH_W);
     end
-    dc_after[2]   = dc_after[1];
-    dc_after[1]   = dc_after[0];
-    dc_after[0]   = dc_new;
-    gain_after[2] = gain_after[1];
-    gain_after[1] = gain_after[0];
-    gain_after[0] = gain_new;
 
     return beat.hold && beat.is_active();
   endfunction

@@ -6,12 +6,6 @@
 class ous_itp_model;
   localparam longint BeatSpan = longint'(OUS_LANES) <<< OUS_FRAC_W;
 
-  // OUS_STEP_MAX of 24'h3C0000 reads as 0.9375 samples in 2.22, below the
-  // minimum step. We take 3.75 samples until the include file says otherwise.
-  localparam longint StepMin = longint'(OUS_STEP_MIN);
-  localparam longint StepMax = (longint'(OUS_STEP_MAX) > StepMin) ? longint'(OUS_STEP_MAX) :
-      longint'(24'hF00000);
-
   // Captured fields
   bit [31:0] zone_step;
   bit [31:0] acq_mode;
@@ -38,7 +32,7 @@ class ous_itp_model;
     zone_step = '0;
     acq_mode = '0;
     phase = 0;
-    step = 0;
+    step = longint'(OUS_STEP_RESET);
     carry = 0;
     epoch = 0;
     bidx = 0;
@@ -76,10 +70,22 @@ class ous_itp_model;
     ));
   endfunction
 
+  // Zone step clamped to the legal range, with a flag when it was out of range
+  function longint loaded_step(output bit clamped);
+    longint value;
+    value = longint'(zone_step[OUS_STEP_W-1:0]);
+    clamped = 1;
+    if (value < longint'(OUS_STEP_MIN)) return longint'(OUS_STEP_MIN);
+    if (value > longint'(OUS_STEP_MAX)) return longint'(OUS_STEP_MAX);
+    clamped = 0;
+    return value;
+  endfunction
+
   // NCO beat t; previous and next carry the neighbouring equalizer beats,
   // loop_source is beat t-9. Returns 1 when the step is clamped.
   function bit process(ous_beat beat, ous_beat previous, ous_beat next, ous_beat loop_source);
     longint step_used;
+    longint step_load;
     longint instant;
     longint q;
     longint v;
@@ -92,17 +98,22 @@ class ous_itp_model;
     longint handoff;
     int count;
     int x[OUS_LANES+3];
+    bit start;
+    bit acting;
+    bit load_clamped;
     bit clamped;
 
-    // Sector start
-    if (beat.is_start()) begin
+    // A zone-error beat is neither a start nor active here
+    start = beat.is_capture();
+    acting = beat.is_active() && !start;
+    if (start) begin
       epoch = (epoch + 1) % (1 << OUS_EPOCH_W);
       bidx = 0;
       sidx = 0;
       track_latch = 0;
     end
-    step_used = beat.is_capture() ? longint'(zone_step[OUS_STEP_W-1:0]) : step;
-    carry_used = beat.is_start() ? 0 : carry;
+    step_load = loaded_step(load_clamped);
+    step_used = start ? step_load : step;
 
     // Tracking in acquisition-bypass mode
     handoff = ous_field(acq_mode, OUS_ZF_HANDOFF_LSB, OUS_BIDX_W);
@@ -111,13 +122,14 @@ class ous_itp_model;
     end
     beat.track = beat.is_active() && track_latch;
 
-    // Loop result of beat t-9
-    beat.loop_applied = loop_source.track && !loop_source.hold &&
-                        (loop_source.epoch == epoch) && !beat.hold;
+    // Loop result of beat t-9, and the carry, only on active beats after the start beat
+    beat.loop_applied = acting && !beat.hold && loop_source.track && !loop_source.hold &&
+                        (loop_source.epoch == epoch);
     adjust = beat.loop_applied ? loop_source.loop_adjust : 0;
     dstep = beat.loop_applied ? loop_source.loop_dstep : 0;
+    carry_used = acting ? carry : 0;
 
-    // Instants of the beat; a step below the legal minimum would give eight
+    // Instants of the beat
     count = 0;
     for (int j = 0; j < OUS_SLOTS; j++) begin
       if (phase + j * step_used < BeatSpan) count++;
@@ -158,19 +170,22 @@ class ous_itp_model;
 
     // Step update, first match wins
     clamped = 0;
-    if (beat.is_capture()) begin
-      step_next = longint'(zone_step[OUS_STEP_W-1:0]);
+    if (start) begin
+      step_next = step_load;
+      clamped = load_clamped;
     end else if (beat.hold) begin
       step_next = step;
-    end else begin
+    end else if (beat.is_active()) begin
       step_next = step + dstep;
-      if (step_next < StepMin) begin
-        step_next = StepMin;
-        clamped   = 1;
-      end else if (step_next > StepMax) begin
-        step_next = StepMax;
-        clamped   = 1;
+      if (step_next < longint'(OUS_STEP_MIN)) begin
+        step_next = longint'(OUS_STEP_MIN);
+        clamped = 1;
+      end else if (step_next > longint'(OUS_STEP_MAX)) begin
+        step_next = longint'(OUS_STEP_MAX);
+        clamped = 1;
       end
+    end else begin
+      step_next = step;
     end
 
     beat.nco_phase = phase;

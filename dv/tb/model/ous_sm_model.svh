@@ -45,8 +45,9 @@ class ous_sm_model;
   function void process(ous_beat beat);
     longint first;
     longint last;
-    longint k;
+    longint count;
     longint tolerance;
+    bit [OUS_BIDX_W-1:0] k;
     bit enabled;
 
     ev_found = 0;
@@ -62,24 +63,23 @@ class ous_sm_model;
     first = ous_field(sync_window, 0, 16);
     last = first + ous_field(sync_window, 16, 16);
 
-    // Bauds of the beat, window [first, last)
+    // Bauds of the beat against the window [first, last), on the wrapped baud index
     for (int j = 0; j < int'(beat.slot_cnt); j++) begin
       history = {history[30:0], beat.slot_bit[j]};
-      k = longint'(beat.bidx) + longint'(j);
-      if (enabled && !found && !missed && k >= first && k < last && $countones(
-              history ^ pattern
-          ) <= tolerance) begin
+      k = OUS_BIDX_W'(beat.bidx + j);
+      if (enabled && !found && !missed && longint'(k) >= first && longint'(k) < last &&
+          $countones(history ^ pattern) <= tolerance) begin
         found = 1;
         ev_found = 1;
-        ev_bidx = k[OUS_BIDX_W-1:0];
+        ev_bidx = k;
         ev_time = OUS_STAMP_W'(((beat.sidx + beat.slot_lane[j]) % (1 << OUS_SIDX_W)) * 64 +
                                beat.slot_mu[j]);
       end
     end
 
     // Window closed without a mark
-    if (beat.is_active() && enabled && !found && !missed &&
-        longint'(beat.bidx) + longint'(beat.slot_cnt) >= last) begin
+    count = longint'(beat.bidx[OUS_BIDX_W-1:0]) + longint'(beat.slot_cnt);
+    if (beat.is_active() && enabled && !found && !missed && count >= last) begin
       missed  = 1;
       ev_miss = 1;
     end

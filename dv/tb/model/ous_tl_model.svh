@@ -57,7 +57,7 @@ class ous_tl_model;
     int d;
     int z;
 
-    if (beat.is_start()) begin
+    if (beat.is_capture()) begin
       a1 = -1;
       a2 = -1;
       have_previous = 0;

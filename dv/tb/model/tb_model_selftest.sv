@@ -169,9 +169,18 @@ module tb_model_selftest;
     check(formula_bad == 0, "Farrow matches its formula evaluated in reals");
   endfunction
 
-  // Open-loop sectors at a constant step put baud k exactly at P_s + k S
+  // Legal step for a zone step, independent of the model
+  function longint clamp_step(longint zone_step);
+    if (zone_step < longint'(OUS_STEP_MIN)) return longint'(OUS_STEP_MIN);
+    if (zone_step > longint'(OUS_STEP_MAX)) return longint'(OUS_STEP_MAX);
+    return zone_step;
+  endfunction
+
+  // Open-loop sectors at a constant step put baud k exactly at P_s + k S, with
+  // zone steps outside the legal range clamped on the start beat
   function void test_open_loop_instants();
-    longint steps[4];
+    longint steps[6];
+    longint expected_step;
     longint start_beat;
     longint start_phase;
     longint expected;
@@ -181,32 +190,47 @@ module tb_model_selftest;
     int position_bad;
     int lane_bad;
     int gap_bad;
+    int start_step_bad;
+    int register_bad;
+    int saturated;
+    int saturation_bad;
     int cycle_in_sector;
+    longint first_start;
     ous_beat start_record;
     steps[0] = 24'h800000;
     steps[1] = OUS_STEP_MIN;
-    steps[2] = ous_itp_model::StepMax;
+    steps[2] = OUS_STEP_MAX;
     steps[3] = 24'h5A3C17;
+    steps[4] = 24'h400000;
+    steps[5] = 24'hFFFFFF;
     reset_all();
     checked = 0;
     position_bad = 0;
     lane_bad = 0;
     gap_bad = 0;
+    start_step_bad = 0;
+    register_bad = 0;
+    saturation_bad = 0;
     start_beat = -1;
     start_phase = 0;
-    for (int s = 0; s < 4; s++) begin
+    for (int s = 0; s < 6; s++) begin
       set_zone(steps[s], 16'hFFFF, 0, 0);
+      expected_step = clamp_step(steps[s]);
+      saturated = step_sat_count;
+      first_start = model.cycle_count + 7 + s;
       for (int c = 0; c < 120; c++) begin
         run_cycle(random_adc(20), c >= 7 + s && c < 67 + s, 0);
         if (model.out_sf[OUS_SF_START]) begin
           start_beat   = model.out_beat;
           start_record = model.find_beat(start_beat);
           start_phase  = start_record.nco_phase;
+          if (start_record.nco_step_used != expected_step) start_step_bad++;
         end
+        if (model.nco_beat == first_start + 1 && model.step != expected_step[23:0]) register_bad++;
         if (model.out_sf[OUS_SF_ACTIVE] && start_beat >= 0) begin
           cycle_in_sector = int'(model.out_beat - start_beat);
           for (int j = 0; j < int'(model.out_cnt); j++) begin
-            expected = start_phase + longint'(model.out_slot_bidx[j]) * steps[s];
+            expected = start_phase + longint'(model.out_slot_bidx[j]) * expected_step;
             actual   = longint'(cycle_in_sector) * BeatSpan + model.out_instant[j];
             if (expected != actual) position_bad++;
             if (model.out_lane[j] != int'(model.out_instant[j] >>> OUS_FRAC_W) ||
@@ -214,26 +238,34 @@ module tb_model_selftest;
               lane_bad++;
             checked++;
           end
-          after = start_phase + longint'(model.out_bidx + model.out_cnt) * steps[s];
+          after = start_phase + longint'(model.out_bidx + model.out_cnt) * expected_step;
           if (after < longint'(cycle_in_sector + 1) * BeatSpan) gap_bad++;
         end
       end
+      if (step_sat_count - saturated != ((expected_step != steps[s]) ? 1 : 0)) saturation_bad++;
     end
+    check(OUS_STEP_MAX == 24'hF00000 && OUS_STEP_MAX > OUS_STEP_MIN,
+          "step range: the include file gives a maximum of 3.75 samples");
     check(checked > 400, "open loop: bauds were checked");
     check(position_bad == 0, "open loop: instants are P_s + k S");
     check(lane_bad == 0, "open loop: lane and mu follow the instant");
     check(gap_bad == 0, "open loop: no instant of a beat is left out");
+    check(start_step_bad == 0, "zone step clamped to the legal range on the start beat");
+    check(register_bad == 0, "step register holds the clamped zone step after the start beat");
+    check(saturation_bad == 0, "STEP_SAT exactly once for each zone step out of range");
   endfunction
 
   // Random input with the loop closed at high gain
   function void test_slot_counts();
     longint step_value;
+    longint q;
     int checked;
     int count_bad;
-    int start_bad;
+    int starts;
     int applied;
     int continuity_bad;
     int carried;
+    int idle_bad;
     int length;
     int rounded;
     int sample_bad;
@@ -242,39 +274,47 @@ module tb_model_selftest;
     reset_all();
     checked = 0;
     count_bad = 0;
-    start_bad = 0;
+    starts = 0;
     applied = 0;
     continuity_bad = 0;
     carried = 0;
+    idle_bad = 0;
     sample_bad = 0;
     for (int s = 0; s < 12; s++) begin
-      step_value = OUS_STEP_MIN + $urandom_range(int'(ous_itp_model::StepMax - OUS_STEP_MIN));
+      step_value = OUS_STEP_MIN + $urandom_range(int'(OUS_STEP_MAX - OUS_STEP_MIN));
       set_zone(step_value, 0, $urandom_range(2), $urandom_range(6));
-      length = 30 + $urandom_range(40);
+      length = 36 + $urandom_range(40);
       for (int c = 0; c < length + 4; c++) begin
         run_cycle(random_adc(31), c >= 2 && c < length, 0);
         if (model.nco_loop_applied) applied++;
 
-        // Phase held back by the clamp is carried, never lost, unless the carry saturates
+        // Within a sector the phase held back by the clamp is carried, never
+        // lost, unless the carry saturates. Elsewhere the next phase is Q.
         current  = model.find_beat(model.nco_beat);
         previous = model.find_beat(model.nco_beat - 1);
-        if (current != null && previous != null && !current.is_start() && ous_abs(
-                current.nco_carry
-            ) < (longint'(1) <<< (OUS_CARRY_W - 1)) - 1) begin
-          if (current.nco_phase + current.nco_carry !=
-              previous.nco_phase + previous.instants * previous.nco_step_used - BeatSpan
-              + previous.nco_adjust + previous.nco_carry)
-            continuity_bad++;
-          else if (current.nco_carry != 0) carried++;
+        if (current != null && previous != null) begin
+          q = previous.nco_phase + previous.instants * previous.nco_step_used - BeatSpan;
+          if (current.is_active() && !current.is_start()) begin
+            if (ous_abs(current.nco_carry) < (longint'(1) <<< (OUS_CARRY_W - 1)) - 1) begin
+              if (current.nco_phase + current.nco_carry !=
+                  q + previous.nco_adjust + previous.nco_carry)
+                continuity_bad++;
+              else if (current.nco_carry != 0) carried++;
+            end
+          end else begin
+            if (current.nco_carry != 0 || current.nco_adjust != 0 || current.nco_dstep != 0 ||
+                current.loop_applied)
+              idle_bad++;
+          end
+          if (!previous.is_active() || previous.is_start()) begin
+            if (current.nco_phase != q) idle_bad++;
+          end
         end
 
         if (model.out_sf[OUS_SF_ACTIVE]) begin
-          if (model.out_sf[OUS_SF_START]) begin
-            if (model.out_cnt < 1 || model.out_cnt > 7) start_bad++;
-          end else begin
-            if (model.out_cnt < 2 || model.out_cnt > 7) count_bad++;
-            checked++;
-          end
+          if (model.out_cnt < 2 || model.out_cnt > 7) count_bad++;
+          if (model.out_sf[OUS_SF_START]) starts++;
+          checked++;
           for (int j = 0; j < int'(model.out_cnt); j++) begin
             rounded = (model.out_z[j] + 2) >>> 2;
             if (rounded > 127) rounded = 127;
@@ -288,12 +328,83 @@ module tb_model_selftest;
       end
     end
     for (int c = 0; c < 40; c++) run_cycle(random_adc(31), 0, 0);
-    check(checked > 300, "slot counts: beats were checked");
-    check(count_bad == 0, "slot counts: 2 to 7 on every active beat after the start beat");
-    check(start_bad == 0, "slot counts: 1 to 7 on a start beat");
+    check(checked > 300 && starts == 12, "slot counts: beats were checked");
+    check(count_bad == 0, "slot counts: 2 to 7 on every active beat, start beats included");
     check(sample_bad == 0, "stream sample is z rounded and saturated, bit is its sign");
     check(applied > 100, "slot counts: the loop was closed");
-    check(carried > 0 && continuity_bad == 0, "phase plus carry is continuous between start beats");
+    check(carried > 0 && continuity_bad == 0, "phase plus carry is continuous within a sector");
+    check(idle_bad == 0, "A, dS and C are 0 off the active beats and on the start beat");
+  endfunction
+
+  // Sectors tracking at a low step with a hot loop, each followed one to three
+  // beats after its end by a start at 3.75 samples or above, and the reverse
+  function void test_fast_start();
+    longint step_value;
+    longint guard_limit;
+    int length;
+    int gap;
+    int checked;
+    int count_bad;
+    int fast_starts;
+    int start_phase_bad;
+    int held_back;
+    int applied;
+    int applied_bad;
+    ous_beat current;
+    ous_beat previous;
+    reset_all();
+    checked = 0;
+    count_bad = 0;
+    fast_starts = 0;
+    start_phase_bad = 0;
+    held_back = 0;
+    applied = 0;
+    applied_bad = 0;
+    for (int s = 0; s < 60; s++) begin
+      if (s % 2 == 0) begin
+        step_value = OUS_STEP_MIN + $urandom_range(24'h100000);
+        set_zone(step_value, 0, 0, 12 + $urandom_range(3));
+        stage[OUS_ZW_FSE_TAP0] = {6'd0, 10'd511, 6'd0, 10'd511};
+        stage[OUS_ZW_TARGET] = 32'd400;
+      end else begin
+        step_value = (s % 4 == 1) ? 24'hF00000 : 24'hF00000 + $urandom_range(24'h0FFFFF);
+        set_zone(step_value, 0, $urandom_range(1), 2 + $urandom_range(4));
+      end
+      length = 36 + $urandom_range(20);
+      gap = 1 + (s / 2) % 3;
+      for (int c = 0; c < length + gap; c++) begin
+        run_cycle(random_adc(31), c < length, 0);
+
+        current  = model.find_beat(model.nco_beat);
+        previous = model.find_beat(model.nco_beat - 1);
+        if (current != null && current.loop_applied) begin
+          applied++;
+          if (!current.is_active() || current.is_start() || current.hold) applied_bad++;
+        end
+
+        // End beat after the loop pushed the phase against its upper clamp
+        if (current != null && previous != null && current.is_end() && previous.is_active()) begin
+          guard_limit = BeatSpan - previous.nco_step_used - longint'(OUS_PHASE_GUARD);
+          if (current.nco_phase == guard_limit) held_back++;
+        end
+
+        if (model.out_sf[OUS_SF_ACTIVE]) begin
+          checked++;
+          if (model.out_cnt < 2 || model.out_cnt > 7) count_bad++;
+          if (model.out_sf[OUS_SF_START]) begin
+            current = model.find_beat(model.out_beat);
+            if (current.nco_step_used == OUS_STEP_MAX) fast_starts++;
+            if (current.nco_phase >= longint'(OUS_STEP_MAX)) start_phase_bad++;
+          end
+        end
+      end
+    end
+    for (int c = 0; c < 40; c++) run_cycle(random_adc(31), 0, 0);
+    check(fast_starts == 30 && held_back >= 3 && applied > 1000,
+          "fast start: sectors at 3.75 after sectors held against the clamp");
+    check(count_bad == 0 && checked > 2000, "fast start: 2 to 7 instants on every active beat");
+    check(start_phase_bad == 0, "fast start: every start beat begins below 3.75 samples");
+    check(applied_bad == 0, "loop results applied only to active beats without hold after the start");
   endfunction
 
   // Zero input keeps the closed loop still; random input moves it
@@ -305,11 +416,9 @@ module tb_model_selftest;
     int moved;
     int position_bad;
     int step_bad;
-    int saturated_before;
     ous_beat start_record;
     reset_all();
     for (int c = 0; c < 4; c++) run_cycle(constant_adc(0), 0, 0);
-    saturated_before = step_sat_count;
     step_value = 24'h6A0F31;
     set_zone(step_value, 0, 0, 0);
     applied = 0;
@@ -343,7 +452,7 @@ module tb_model_selftest;
       check(moved == 0, "zero input: A and dS stay 0");
       check(position_bad == 0, "zero input: instants stay at P_s + k S");
       check(step_bad == 0, "zero input: step stays at the zone step");
-      check(step_sat_count == saturated_before, "zero input: no step clamp");
+      check(step_sat_count == 0, "zero input: no step clamp from reset on");
     end else begin
       check(applied > 80 && moved > 0, "random input: the closed loop moves");
       check(position_bad > 0, "random input: instants leave P_s + k S");
@@ -549,11 +658,9 @@ module tb_model_selftest;
   endfunction
 
   // Sync mark planted at baud position, with mu 0 everywhere at a step of 2
-  function void run_sync_case(int position, int flips, int tolerance, bit expect_found,
-                              string what);
+  function void run_sync_case(int position, int flips, int tolerance, bit expect_found, int first,
+                              int length, string what);
     localparam int Bauds = 160;
-    localparam int First = 41;
-    localparam int Length = 24;
     bit planted[Bauds];
     bit [31:0] mark;
     int sample[8];
@@ -562,6 +669,9 @@ module tb_model_selftest;
     int verdict_found;
     int verdict_miss;
     int stream_bad;
+    int bauds_seen;
+    int miss_place;
+    longint miss_beat;
     longint start_phase;
     ous_beat start_record;
 
@@ -570,7 +680,7 @@ module tb_model_selftest;
     mark = 32'hB5E3_1C96;
     sync_pattern = mark;
     sync_ctrl = (32'(tolerance) << OUS_SYNC_TOL_LSB) | 32'd1;
-    sync_window = (32'(Length) << 16) | 32'(First);
+    sync_window = (32'(length) << 16) | 32'(first);
     for (int k = 0; k < Bauds; k++) planted[k] = $urandom_range(1);
     for (int i = 0; i < 32; i++) planted[position-i] = mark[i];
     for (int i = 0; i < flips; i++) planted[position-3*i-1] = !planted[position-3*i-1];
@@ -579,6 +689,9 @@ module tb_model_selftest;
     verdict_found = 0;
     verdict_miss = 0;
     stream_bad = 0;
+    bauds_seen = 0;
+    miss_place = 0;
+    miss_beat = -1;
     start_phase = -1;
     for (int c = 0; c < 5 + Bauds / 4 + 50; c++) begin
       for (int i = 0; i < 8; i++) begin
@@ -587,6 +700,18 @@ module tb_model_selftest;
         if (i % 2 == 0 && baud >= 0 && baud < Bauds) sample[i] = planted[baud] ? 20 : -20;
       end
       run_cycle(pack(sample), c >= 5 && c < 5 + Bauds / 4, 0);
+
+      // A miss must come with the beat that brings the baud count to the end
+      // of the window, or with the end beat when the window never closed
+      if (model.ev_miss) miss_beat = c - (OUS_LAT_NCO + OUS_LAT_ITP + OUS_LAT_TL);
+      if (model.out_beat == miss_beat) begin
+        if (model.out_sf[OUS_SF_ACTIVE] && model.out_bidx < first + length &&
+            model.out_bidx + int'(model.out_cnt) >= first + length)
+          miss_place++;
+        if (model.out_sf[OUS_SF_END] && bauds_seen < first + length) miss_place++;
+      end
+      if (model.out_sf[OUS_SF_ACTIVE]) bauds_seen += int'(model.out_cnt);
+
       if (model.out_sf[OUS_SF_START]) begin
         start_record = model.find_beat(model.out_beat);
         start_phase  = start_record.nco_phase;
@@ -617,16 +742,20 @@ module tb_model_selftest;
     end else begin
       check(found_count == 0 && miss_count == 1 && !verdict_found && verdict_miss, {
             what, ": sync miss"});
+      check(miss_place == 1, {what, ": miss decided when the window closes or on the end beat"});
     end
   endfunction
 
   function void test_sync();
-    run_sync_case(41, 0, 0, 1, "sync at the first window position");
-    run_sync_case(64, 0, 0, 1, "sync at the last window position");
-    run_sync_case(40, 0, 0, 0, "sync one baud before the window");
-    run_sync_case(65, 0, 0, 0, "sync one baud after the window");
-    run_sync_case(50, 2, 2, 1, "sync with two errors at tolerance 2");
-    run_sync_case(50, 2, 1, 0, "sync with two errors at tolerance 1");
+    run_sync_case(41, 0, 0, 1, 41, 24, "sync at the first window position");
+    run_sync_case(64, 0, 0, 1, 41, 24, "sync at the last window position");
+    run_sync_case(40, 0, 0, 0, 41, 24, "sync one baud before the window");
+    run_sync_case(65, 0, 0, 0, 41, 24, "sync one baud after the window");
+    run_sync_case(50, 2, 2, 1, 41, 24, "sync with two errors at tolerance 2");
+    run_sync_case(50, 2, 1, 0, 41, 24, "sync with two errors at tolerance 1");
+    run_sync_case(155, 0, 0, 1, 150, 40, "sync in a window cut by the sector end");
+    run_sync_case(100, 0, 0, 0, 150, 40, "sync window open at the sector end");
+    run_sync_case(100, 0, 0, 0, 170, 40, "sync window after the sector end");
   endfunction
 
   // Worked example: g0 100, g1 50, g2 -20 on z = -60, -20, 40, 0
@@ -815,6 +944,287 @@ module tb_model_selftest;
     check(found_count == 0 && miss_count == 0, "zone error: no sync verdict");
   endfunction
 
+  // After reset the step is 2.0 and the phase, carry and epoch are 0. A read
+  // gate already high at reset opens a zone-error sector that moves none of them.
+  function void test_reset_state();
+    ous_beat record;
+    int register_bad;
+    int state_bad;
+    int start_bad;
+    int starts;
+    reset_all();
+    check(model.step == OUS_STEP_RESET && OUS_STEP_RESET == 24'h800000,
+          "reset: step register at 2.0");
+
+    // Zone step out of range, which the zone-error sector must not load
+    set_zone(24'h100000, 16'hFFFF, 0, 0);
+    register_bad = 0;
+    state_bad = 0;
+    start_bad = 0;
+    starts = 0;
+    for (int c = 0; c < 60; c++) begin
+      run_cycle(random_adc(20), c < 12, 1);
+      if (model.step != OUS_STEP_RESET) register_bad++;
+    end
+    for (int b = 0; b <= 60 - 1 - OUS_LAT_NCO; b++) begin
+      record = model.find_beat(b);
+      if (record == null || record.nco_phase != 0 || record.nco_carry != 0 ||
+          record.nco_step_used != OUS_STEP_RESET || record.nco_step_next != OUS_STEP_RESET ||
+          record.epoch != 0 || record.slot_cnt != 0)
+        state_bad++;
+    end
+    record = model.find_beat(0);
+    check(record != null && record.is_zone_err(), "reset: a gate high at reset is a zone error");
+    check(register_bad == 0, "reset: step register stays at 2.0 through a zone-error sector");
+    check(state_bad == 0, "reset: phase, carry and epoch 0 and step 2.0 until the first start");
+
+    // First real sector
+    set_zone(24'h6A0000, 16'hFFFF, 0, 0);
+    for (int c = 60; c < 140; c++) begin
+      run_cycle(random_adc(20), c >= 70 && c < 100, 0);
+      if (model.out_sf[OUS_SF_START]) begin
+        starts++;
+        record = model.find_beat(model.out_beat);
+        if (record.epoch != 1 || record.nco_phase != 0 || record.sidx != 0 || record.bidx != 0)
+          start_bad++;
+      end
+    end
+    check(starts == 1 && start_bad == 0, "reset: first sector has epoch 1 and starts at phase 0");
+    check(step_sat_count == 0, "reset: no STEP_SAT before or after the first sector");
+  endfunction
+
+  // A zone-error beat between two sectors changes no epoch, index or step at
+  // the NCO, even with an out-of-range zone step staged
+  function void test_zone_error_between();
+    ous_beat record;
+    ous_beat previous;
+    int zone_error_beats;
+    int zone_error_bad;
+    int second_bad;
+    int first_epoch;
+    bit gate;
+    reset_all();
+    set_zone(24'h6A0000, 16'hFFFF, 0, 0);
+    zone_error_beats = 0;
+    zone_error_bad = 0;
+    second_bad = 0;
+    first_epoch = -1;
+    for (int c = 0; c < 150; c++) begin
+      if (c == 46) stage[OUS_ZW_STEP] = 32'hFFFFFF;
+      if (c == 80) stage[OUS_ZW_STEP] = 32'h700000;
+      gate = (c >= 5 && c < 45) || (c >= 47 && c < 50) || (c >= 80 && c < 110);
+      run_cycle(random_adc(20), gate, c >= 47 && c < 50);
+      record = model.find_beat(model.nco_beat);
+      previous = model.find_beat(model.nco_beat - 1);
+      if (record != null && previous != null) begin
+        if (model.nco_beat == 5) first_epoch = record.epoch;
+        if (record.is_zone_err()) begin
+          zone_error_beats++;
+          if (record.epoch != first_epoch || record.sidx != (previous.sidx + 8) % 65536 ||
+              record.bidx != previous.bidx + int'(previous.slot_cnt) || record.track ||
+              record.nco_step_used != 24'h6A0000 || record.nco_step_next != 24'h6A0000 ||
+              record.slot_cnt != 0 || model.ev_step_sat)
+            zone_error_bad++;
+        end
+        if (model.nco_beat == 80 && (record.epoch != (first_epoch + 1) % 16 ||
+                                     record.sidx != 0 || record.nco_step_used != 24'h700000))
+          second_bad++;
+      end
+    end
+    check(zone_error_beats == 1 && zone_error_bad == 0,
+          "zone error: no epoch, index or step change at the NCO");
+    check(first_epoch >= 0 && second_bad == 0, "zone error: next sector takes the next epoch");
+    check(step_sat_count == 0, "zone error: an out-of-range zone step is not loaded");
+  endfunction
+
+  // Slicer and sync state are kept across a zone-error beat
+  function void test_zone_error_units();
+    ous_tl_model slicer;
+    ous_sm_model sync;
+    ous_beat beat;
+    bit [31:0] zone[32];
+    slicer = new();
+    sync = new();
+    beat = new();
+    for (int w = 0; w < 32; w++) zone[w] = '0;
+    zone[OUS_ZW_TARGET] = {2'b00, 10'(-20), 10'(50), 10'(100)};
+    slicer.capture(zone);
+    sync.capture(32'h0000_0003, 32'h0000_0001, 32'h0100_0000);
+
+    beat.clear(0);
+    beat.sf = (4'b1 << OUS_SF_START) | (4'b1 << OUS_SF_ACTIVE);
+    beat.slot_cnt = 2;
+    beat.slot_z[0] = 100;
+    beat.slot_z[1] = 100;
+    beat.epoch = 1;
+    slicer.process(beat);
+    sync.process(beat);
+    check(beat.slot_bit[0] && beat.slot_bit[1] && sync.ev_found,
+          "zone error units: first sector decides +1 twice and finds the mark");
+
+    beat.clear(1);
+    beat.sf = (4'b1 << OUS_SF_START) | (4'b1 << OUS_SF_END) | (4'b1 << OUS_SF_ZERR);
+    beat.epoch = 1;
+    slicer.process(beat);
+    sync.process(beat);
+    check(!beat.sync_found && !beat.sync_miss && !sync.ev_miss,
+          "zone error units: no verdict on a zone-error beat");
+
+    // th = 50 - 20 = 30, so z = 10 gives -1 and d = -100 + 50 - 20 = -70. The
+    // pair with the last baud (z 100, d 170) gives (10 * 170 + 100 * 70) >>> 6.
+    beat.clear(2);
+    beat.sf = 4'b1 << OUS_SF_ACTIVE;
+    beat.slot_cnt = 1;
+    beat.slot_z[0] = 10;
+    beat.bidx = 2;
+    beat.epoch = 1;
+    slicer.process(beat);
+    sync.process(beat);
+    check(!beat.slot_bit[0] && beat.slot_ideal[0] == -70 && beat.ted_sum == 135,
+          "zone error units: slicer history and detector pairing kept");
+
+    beat.clear(3);
+    beat.sf = 4'b1 << OUS_SF_END;
+    sync.process(beat);
+    check(beat.sync_found && !beat.sync_miss, "zone error units: mark kept to the end beat");
+  endfunction
+
+  // Window compares on the 16-bit baud index near its wrap
+  function void test_sync_wrap();
+    ous_sm_model unit;
+    ous_beat beat;
+    unit = new();
+    beat = new();
+
+    // Window 65530 to 65539. The mark completes on baud 65537, which is index 1.
+    unit.capture(32'h0000_0001, 32'h0000_0001, {16'd10, 16'd65530});
+    beat.clear(0);
+    beat.sf = (4'b1 << OUS_SF_START) | (4'b1 << OUS_SF_ACTIVE);
+    unit.process(beat);
+    beat.clear(1);
+    beat.sf = 4'b1 << OUS_SF_ACTIVE;
+    beat.slot_cnt = 7;
+    beat.slot_bit[4] = 1;
+    beat.bidx = 65533;
+    unit.process(beat);
+    check(!unit.ev_found && unit.ev_miss,
+          "sync wrap: a wrapped index is outside the window, which closes on this beat");
+
+    // Same window, mark completing on baud 65534
+    beat.clear(2);
+    beat.sf = (4'b1 << OUS_SF_START) | (4'b1 << OUS_SF_ACTIVE);
+    unit.process(beat);
+    beat.clear(3);
+    beat.sf = 4'b1 << OUS_SF_ACTIVE;
+    beat.slot_cnt = 7;
+    beat.slot_bit[1] = 1;
+    beat.bidx = 65533;
+    unit.process(beat);
+    check(unit.ev_found && unit.ev_bidx == 65534 && !unit.ev_miss,
+          "sync wrap: mark inside the window before the wrap");
+  endfunction
+
+  // Gain of a sector that starts one beat after the previous one ends. Beat
+  // b uses the gain after the updates of beats up to b-3. A load at start
+  // beat s replaces the update of beat s-3, and later updates add to it.
+  function void test_gain_load_gap();
+    localparam int Beats = 40;
+    localparam int FirstStart = 5;
+    localparam int SecondStart = 16;
+    longint gain_acc;
+    longint increment[Beats];
+    int load_only;
+    int v;
+    int expected[Beats];
+    int wrong;
+    bit active;
+    ous_beat record;
+    reset_all();
+    set_zone(24'h800000, 16'hFFFF, 0, 0);
+    stage[OUS_ZW_FE_CTRL] = (32'd1 << OUS_ZF_GAIN_LOAD) | (32'd1 << OUS_ZF_GAIN_EN) |
+                            (32'd3 << OUS_ZF_KGAIN_LSB) | 32'd200;
+    stage[OUS_ZW_FE_GAIN] = 32'h180;
+
+    // Gain recurrence at a constant ADC code of 10 (u = 160)
+    gain_acc = 20'h10000;
+    for (int b = 0; b < Beats; b++) begin
+      if (b >= 3) gain_acc += increment[b-3];
+      if (gain_acc < 0) gain_acc = 0;
+      if (gain_acc > 20'hFFFFF) gain_acc = 20'hFFFFF;
+      if (b == FirstStart) gain_acc = 32'h180 << 8;
+      if (b == SecondStart) gain_acc = 32'h0C0 << 8;
+      v = int'((160 * (gain_acc >> 8) + 512) >>> 10);
+      if (v > 127) v = 127;
+      expected[b] = v;
+      active = (b >= FirstStart && b < SecondStart - 1) || b >= SecondStart;
+      increment[b] = active ? (((8 * 200 - 8 * v) * 256) >>> 3) : 0;
+    end
+    load_only = int'((160 * 32'h0C0 + 512) >>> 10);
+
+    wrong = 0;
+    for (int c = 0; c < Beats + 2; c++) begin
+      if (c == 10) stage[OUS_ZW_FE_GAIN] = 32'h0C0;
+      run_cycle(constant_adc(10), (c >= FirstStart && c < SecondStart - 1) || c >= SecondStart, 0);
+    end
+    for (int b = 0; b < Beats; b++) begin
+      record = model.find_beat(b);
+      if (record == null || record.fe_v[0] != expected[b]) wrong++;
+    end
+    check(increment[SecondStart-2] != 0 && expected[SecondStart+1] != load_only,
+          "gain load: the last update of the previous sector lands after the start beat");
+    check(wrong == 0, "gain load: only the update due on the start beat is replaced");
+  endfunction
+
+  // Detectors run between sectors on the thresholds of the last start, and
+  // their counters carry across a start
+  function void test_detectors_across_start();
+    ous_beat record;
+    int before_bad;
+    int across_bad;
+    int long_bad;
+    bit expected;
+    bit [47:0] adc;
+    reset_all();
+    set_zone(24'h800000, 16'hFFFF, 0, 0);
+    dropout_ctrl = (32'd4 << OUS_DO_COUNT_LSB) | 32'd200;
+    ta_ctrl = (32'd2 << OUS_TA_HANG_LSB) | 32'd300;
+
+    // Nothing is captured before the first start
+    before_bad = 0;
+    for (int c = 0; c < 10; c++) run_cycle((c == 2 || c == 3) ? constant_adc(31) : constant_adc(1), 0, 0);
+    for (int b = 0; b < 10; b++) begin
+      record = model.find_beat(b);
+      if (record == null || record.hold) before_bad++;
+    end
+    check(before_bad == 0, "detectors: thresholds are 0 until the first start");
+
+    // Sector 10 to 19, end beat 20, start 22. Low beats 17 to 24, spike at 40.
+    for (int c = 10; c < 60; c++) begin
+      adc = constant_adc(9);
+      if (c >= 17 && c < 25) adc = constant_adc(1);
+      if (c == 40) adc = constant_adc(31);
+      run_cycle(adc, (c >= 10 && c < 20) || (c >= 22 && c < 38), 0);
+    end
+    across_bad = 0;
+    for (int b = 12; b < 46; b++) begin
+      record = model.find_beat(b);
+      expected = (b >= 20 && b < 25) || (b >= 40 && b <= 43);
+      if (record == null || record.hold != expected) across_bad++;
+    end
+    check(across_bad == 0, "detectors: run counter and hangover carry across gaps and starts");
+
+    // Run counter stops at 255, so a long dropout stays flagged
+    dropout_ctrl = (32'd255 << OUS_DO_COUNT_LSB) | 32'd200;
+    ta_ctrl = '0;
+    long_bad = 0;
+    for (int c = 60; c < 400; c++) begin
+      run_cycle((c >= 62) ? constant_adc(1) : constant_adc(9), c == 61, 0);
+      record = model.find_beat(c - OUS_LAT_CTL);
+      if (record == null || record.defect != (c - OUS_LAT_CTL >= 62 + 254)) long_bad++;
+    end
+    check(long_bad == 0, "detectors: a dropout longer than 255 beats stays flagged");
+  endfunction
+
   initial begin
     model  = new();
     passed = 0;
@@ -822,6 +1232,7 @@ module tb_model_selftest;
     test_farrow();
     test_open_loop_instants();
     test_slot_counts();
+    test_fast_start();
     test_zero_input(1);
     test_zero_input(0);
     test_loop_delay();
@@ -836,6 +1247,12 @@ module tb_model_selftest;
     test_front_end();
     test_hold();
     test_zone_error();
+    test_reset_state();
+    test_zone_error_between();
+    test_zone_error_units();
+    test_sync_wrap();
+    test_gain_load_gap();
+    test_detectors_across_start();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");
     $finish;
