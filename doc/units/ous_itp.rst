@@ -66,10 +66,9 @@ fires, loads the constant multiples of the limit.
 
 A synthesis estimate of ``ous_nco`` alone at the ASAP7 slow corner (RVT
 cells, inputs 80 ps after the clock) closes the loop in about 1.4 ns, so it
-sits well inside the 3.0 ns cycle. The whole unit at 3.0 ns, with a fifth
-of the cycle left on either side of its ports, also meets timing. Its
-longest path is the product sum of the Farrow's second stage. Neither run
-went through place and route.
+sits well inside the 3.0 ns cycle. The whole unit (about 15,800 cells with
+one reader) also meets 3.0 ns when a fifth of the cycle is taken on either
+side of its ports. Neither run went through place and route.
 
 Timing loop
 -----------
@@ -77,27 +76,31 @@ Timing loop
 A loop result for NCO beat ``t`` arrives on ``tl_loop_*`` in cycle
 ``t + 35``. It is registered and used in cycle ``t + 36``, which is the NCO
 cycle of beat ``t + 9``. It is applied only if it is valid, its epoch equals
-the epoch of beat ``t + 9`` (the incremented one if that beat is a start
-beat), and beat ``t + 9`` has no hold. The unit does not check that beat
-``t`` was tracking and had no hold, because ``ous_tl`` raises the valid bit
-only for such beats. A result that is not applied leaves ``A`` and ``dS``
-at 0.
+the epoch of beat ``t + 9``, and beat ``t + 9`` is active, is not a start
+beat and has no hold. The unit does not check that beat ``t`` was tracking
+and had no hold, because ``ous_tl`` raises the valid bit only for such
+beats. A result that is not applied leaves ``A`` and ``dS`` at 0. The carry
+is used on the same beats, so it is dropped on the end beat of a sector and
+starts from 0 in the next one.
 
 The step is updated at the end of the NCO cycle, first match wins:
 
-1. a start beat without zone error loads the clamped zone step, also under
-   hold;
+1. a start beat loads the clamped zone step, also under hold;
 2. hold keeps ``S``;
-3. otherwise ``S + dS`` is clamped to the legal range.
+3. an applied loop result gives ``S + dS``, clamped to the legal range;
+4. otherwise ``S`` is kept.
 
-``itp_step_sat`` is high for one cycle after a clamp, including the clamp of
-a zone step outside the range. ``itp_step`` is the ``S`` register itself.
+``S`` is always in range, so an active beat without a loop result, for which
+the specification adds ``dS = 0``, keeps it too. ``itp_step_sat`` is high for
+one cycle after a clamp, including the clamp of a zone step outside the
+range. ``itp_step`` is the ``S`` register itself. A zone-error beat is not a
+start beat here, so it neither loads the step nor moves the epoch.
 
 Indexes and tracking
 --------------------
 
 ``ous_itp_seq`` restarts the baud index, the sample index and the tracking
-flag on every start beat and captures HANDOFF and BYPASS from
+flag on every start beat (not on a zone-error beat) and captures HANDOFF and BYPASS from
 ``cfg_acq_mode`` when a start beat without zone error is on ``lad_sf``. The
 baud index of a beat is the sum of the counts of the earlier active beats of
 its sector, and the sample index advances by 8 every beat. In bypass mode the
@@ -135,16 +138,11 @@ the phases of reader 0.
 Reset
 -----
 
-Reset clears ``S``, ``P``, ``C``, the epoch, the indexes and every flag and
-slot register. The registered zone-step multiples and the sample registers
-stay out of reset and follow their inputs through it, so a start beat in
-the first cycle after reset loads the right step.
-
-After reset ``S`` is 0. The first beat without hold then takes rule 3, so
-``S`` becomes OUS_STEP_MIN and ``itp_step_sat`` pulses. With a zero step all
-instants of a beat fall on ``P``, and we count seven of them, which leaves
-the next phase at 0. No such beat is active, so none of this reaches the
-slots.
+Reset sets ``S`` to 2.0 (OUS_STEP_RESET) with its multiples and clears
+``P``, ``C``, the epoch, the indexes and every flag and slot register. The
+registered zone-step multiples and the sample registers stay out of reset
+and follow their inputs through it, so a start beat in the first cycle
+after reset loads the right step.
 
 Rules taken where the specification is silent
 ---------------------------------------------
@@ -152,15 +150,12 @@ Rules taken where the specification is silent
 =========================== ===================================================
 case                        rule in the RTL and the model
 =========================== ===================================================
-OUS_STEP_MAX                24'h3C0000 is 0.9375 samples in 2.22, below
-                            OUS_STEP_MIN. The upper limit is taken as 3.75
-                            samples (24'hF00000) until the include file is
-                            corrected.
-zone STEP out of range      clamped on load, and STEP_SAT pulses
-step below 8/7              only the zero step after reset, ``n`` is 7
-start beat with zone error  the epoch increments and ``C`` is dropped, ``S``
-                            is not loaded
-indexes before first start  not defined, the testbench does not compare them
+indexes before any start    not defined after reset, the testbench does not
+                            compare them
+zone fields at the start    the zone step is taken from ``cfg_step`` of the
+                            cycle before the start beat, and HANDOFF and
+                            BYPASS from the start beat's own cycle. Both are
+                            the same under the capture lock of ``ous_ctl``.
 =========================== ===================================================
 
 Verification
@@ -175,7 +170,8 @@ plain integer arithmetic. Every beat we compare the whole slot bus, the
 indexes, epoch, tracking, flags and hold, and every cycle ``P``, ``C``,
 ``S``, the epoch and the STEP_SAT pulse. Each test also fails if the case
 it is meant to reach never happened. ``make test-itp`` runs them with fixed
-seeds, two of them from a random register state.
+seeds, two of them from a random register state and two with two banks
+(``tb_ous_itp_two``, offsets at 0).
 
 ============ ===================================================================
 test         what it reaches
@@ -183,15 +179,18 @@ test         what it reaches
 boundary     instants on lane boundaries with zero fraction, and an instant
              exactly at the end of a beat (steps 2, 1.5 and 4/3)
 adj_clamp    adjustments of +8 and -8 samples, clamped both ways with carry,
-             and runs of them that saturate the carry
+             runs of them that saturate the carry, and the carry dropped at
+             the end of a sector
 step_sat     ``S`` driven into both limits, zone steps at, below and above them
 seven        one-beat sectors at the smallest step (7 slots, then an end beat
              with none)
-hold_track   hold during tracking freezes ``S`` and discards loop results,
-             also hold from reset
+hold_track   hold during tracking freezes ``S`` and discards loop results
 epoch        back-to-back sectors and corrupted epochs discard loop results
 start_hold   a start beat under hold loads the zone step
-reset        reset in mid-sector, and a start beat in the first cycle after it
+reset        reset in mid-sector with the gate held high, so the first beat after
+             it is a start beat
+zone_err     zone-error pulses between sectors, which move neither the epoch nor
+             the indexes, and loop results dropped after the end of a sector
 random       random sectors, steps, holds, zone errors and loop results
 ============ ===================================================================
 
@@ -199,10 +198,11 @@ The checker ``ous_itp_chk`` is bound to every instance of the unit and
 asserts:
 
 - the slot count equals the number of instants of the beat on active beats,
-  counted from ``P`` and ``T`` in the checker, and empty slots are 0;
-- ``P_next + C_next = Q + A + C`` whenever ``V`` fits the carry, except on a
-  start beat, and ``P_next`` never exceeds the clamp;
-- ``S`` is unchanged while hold is asserted, except on a start beat, equals
-  the clamped zone step after a start beat, and lies in the legal range
-  after the first load;
+  counted from ``P`` and ``T`` in the checker, every beat has 1 to 7
+  instants, and empty slots are 0;
+- the carry is used on every active beat after the start beat, ``A`` and
+  ``C`` are 0 on all other beats, ``P_next + C_next = Q + A + C`` whenever
+  ``V`` fits the carry, and ``P_next`` never exceeds the clamp;
+- ``S`` equals the clamped zone step after a start beat, is unchanged under
+  hold and on beats that are not active, and is always in the legal range;
 - timestamps rise strictly within a sector, modulo 2^22.

@@ -1,0 +1,158 @@
+// NCO and interpolators. The NCO finds the baud instants of the beat that is
+// on lad_* in the same cycle, and the Farrow banks interpolate that beat one
+// cycle later, once the first two samples of the next beat have arrived.
+// Slots of NCO beat t leave in cycle t+4, and a loop result on tl_loop_* is
+// registered and steers the NCO in the following cycle.
+module ous_itp #(
+    parameter integer READERS = 1
+) (
+    clk,
+    rst_n,
+    lad_data,
+    lad_sf,
+    lad_hold,
+    cfg_step,
+    cfg_acq_mode,
+    cfg_offset,
+    tl_loop_valid,
+    tl_loop_adj,
+    tl_loop_dstep,
+    tl_loop_epoch,
+    itp_slot_cnt,
+    itp_slot_data,
+    itp_slot_lane,
+    itp_slot_mu,
+    itp_bidx,
+    itp_sidx,
+    itp_epoch,
+    itp_track,
+    itp_sf,
+    itp_hold,
+    itp_step,
+    itp_step_sat
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  /* verilator lint_off WIDTHEXPAND */
+  `include "ous_defs.vh"
+  `include "ous_regs.vh"
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer BEAT_W = OUS_LANES * OUS_FSE_W;
+  localparam integer LANE_BUS_W = OUS_SLOTS * OUS_LANE_W;
+  localparam integer MU_BUS_W = OUS_SLOTS * OUS_MU_W;
+  localparam integer LANE_MU_W = OUS_LANES * OUS_MU_W;
+  localparam integer SLOT_BUS_W = OUS_SLOTS * OUS_ITP_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [READERS*BEAT_W-1:0] lad_data;
+  input wire [OUS_SF_W-1:0] lad_sf;
+  input wire lad_hold;
+  input wire [OUS_STEP_W-1:0] cfg_step;
+  input wire [31:0] cfg_acq_mode;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Reader offsets are not applied yet
+  input wire [READERS*OUS_ZF_OFS_W-1:0] cfg_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire tl_loop_valid;
+  input wire [OUS_ADJ_W-1:0] tl_loop_adj;
+  input wire [OUS_DSTEP_W-1:0] tl_loop_dstep;
+  input wire [OUS_EPOCH_W-1:0] tl_loop_epoch;
+  output wire [OUS_CNT_W-1:0] itp_slot_cnt;
+  output wire [READERS*SLOT_BUS_W-1:0] itp_slot_data;
+  output wire [LANE_BUS_W-1:0] itp_slot_lane;
+  output wire [MU_BUS_W-1:0] itp_slot_mu;
+  output wire [OUS_BIDX_W-1:0] itp_bidx;
+  output wire [OUS_SIDX_W-1:0] itp_sidx;
+  output wire [OUS_EPOCH_W-1:0] itp_epoch;
+  output wire itp_track;
+  output wire [OUS_SF_W-1:0] itp_sf;
+  output wire itp_hold;
+  output wire [OUS_STEP_W-1:0] itp_step;
+  output wire itp_step_sat;
+
+  genvar reader;
+
+  // NCO
+  wire [OUS_CNT_W-1:0] itp_cnt_s1;
+  wire [LANE_BUS_W-1:0] itp_lane_s1;
+  wire [MU_BUS_W-1:0] itp_mu_s1;
+  wire [OUS_SF_W-1:0] itp_sf_s1;
+  wire itp_hold_s1;
+  wire [OUS_EPOCH_W-1:0] itp_epoch_s1;
+
+  ous_nco u_nco (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lad_sf       (lad_sf),
+      .lad_hold     (lad_hold),
+      .cfg_step     (cfg_step),
+      .tl_loop_valid(tl_loop_valid),
+      .tl_loop_adj  (tl_loop_adj),
+      .tl_loop_dstep(tl_loop_dstep),
+      .tl_loop_epoch(tl_loop_epoch),
+      .itp_cnt_s1   (itp_cnt_s1),
+      .itp_lane_s1  (itp_lane_s1),
+      .itp_mu_s1    (itp_mu_s1),
+      .itp_sf_s1    (itp_sf_s1),
+      .itp_hold_s1  (itp_hold_s1),
+      .itp_epoch_s1 (itp_epoch_s1),
+      .itp_step     (itp_step),
+      .itp_step_sat (itp_step_sat)
+  );
+
+  // Indexes, tracking and slot pipeline
+  wire [ OUS_CNT_W-1:0] itp_cnt_s3;
+  wire [LANE_BUS_W-1:0] itp_lane_s3;
+
+  ous_itp_seq u_seq (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lad_sf       (lad_sf),
+      .cfg_acq_mode (cfg_acq_mode),
+      .itp_cnt_s1   (itp_cnt_s1),
+      .itp_lane_s1  (itp_lane_s1),
+      .itp_mu_s1    (itp_mu_s1),
+      .itp_sf_s1    (itp_sf_s1),
+      .itp_hold_s1  (itp_hold_s1),
+      .itp_epoch_s1 (itp_epoch_s1),
+      .itp_cnt_s3   (itp_cnt_s3),
+      .itp_lane_s3  (itp_lane_s3),
+      .itp_slot_cnt (itp_slot_cnt),
+      .itp_slot_lane(itp_slot_lane),
+      .itp_slot_mu  (itp_slot_mu),
+      .itp_bidx     (itp_bidx),
+      .itp_sidx     (itp_sidx),
+      .itp_epoch    (itp_epoch),
+      .itp_track    (itp_track),
+      .itp_sf       (itp_sf),
+      .itp_hold     (itp_hold)
+  );
+
+  // Phase of every lane
+  wire [LANE_MU_W-1:0] itp_lane_mu;
+
+  ous_itp_lane_dec u_lane_dec (
+      .itp_lane_s1(itp_lane_s1),
+      .itp_mu_s1  (itp_mu_s1),
+      .itp_lane_mu(itp_lane_mu)
+  );
+
+  // One interpolator bank per reader
+  generate
+    for (reader = 0; reader < READERS; reader = reader + 1) begin : g_reader
+      ous_itp_bank u_bank (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .lad_data     (lad_data[reader*BEAT_W+:BEAT_W]),
+          .itp_lane_mu  (itp_lane_mu),
+          .itp_cnt_s3   (itp_cnt_s3),
+          .itp_lane_s3  (itp_lane_s3),
+          .itp_slot_data(itp_slot_data[reader*SLOT_BUS_W+:SLOT_BUS_W])
+      );
+    end
+  endgenerate
+
+endmodule
