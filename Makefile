@@ -2,12 +2,57 @@
 SHELL := /bin/bash
 BUILD ?= build
 SEED ?= 1
+TOPS := ous_1r
 
 include tools/tools.mk
 
-.PHONY: all lint test elab clean
+.PHONY: all lint lint-verilator lint-slang elab test synth clean
 
 all: lint test elab
 
+# Lint: Verilator -Wall and slang on every shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@mkdir -p $(BUILD)/lint
+	@for top in $(TOPS); do \
+	  echo "verilator -Wall $$top"; \
+	  verilator --lint-only -Wall --top-module $$top rtl/lint/waivers.vlt -f rtl/$$top.f || exit 1; \
+	done
+
+lint-slang:
+	@mkdir -p $(BUILD)/lint
+	@for top in $(TOPS); do \
+	  echo "slang $$top"; \
+	  slang --std 1364-2005 --top $$top -f rtl/$$top.f -q || exit 1; \
+	done
+
+# Elaboration by synthesis: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for top in $(TOPS); do \
+	  echo "elab $$top"; \
+	  if ! $(call elab_run,rtl/$$top.f,$$top,$(BUILD)/elab/$$top.log); then \
+	    cat $(BUILD)/elab/$$top.log; exit 1; \
+	  fi; \
+	done
+
+# Unit, model and top-level tests
+-include dv/unit/itp/itp.mk
+-include dv/unit/pck/pck.mk
+-include dv/tb/model/model.mk
+-include dv/tb/tb.mk
+-include dv/tb/targets/targets.mk
+-include formal/pck/formal.mk
+
+test: test-itp test-pck test-model test-top targets formal-pck
+
 clean:
 	rm -rf $(BUILD)
+
+# Everything CI runs, with one closing count
+CI_TARGETS := lint elab test-model test-itp test-pck formal-pck test-top targets
+
+.PHONY: ci
+ci:
+	@scripts/run_checks.sh $(CI_TARGETS)
