@@ -9,6 +9,10 @@ foreach group {SEQ_RVT_SS_nldm_220123.lib AO_RVT_SS_nldm_211120.lib.gz INVBUF_RV
                OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz} {
   read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $lib_dir/asap7sc7p5t_$group
 }
+# Macros last, because the first library sets the time unit
+foreach macro {fakeram7_256x32 fakeregfile_64x64} {
+  read_liberty $lib_dir/$macro.lib
+}
 
 # File list: +incdir+ lines and source files, relative to the working folder
 set sources {}
