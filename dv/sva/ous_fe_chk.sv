@@ -51,14 +51,14 @@ module ous_fe_chk (
 
   // Loops frozen on inactive and held beats
   a_dc_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !($past(
       ctl_sf[OUS_SF_ACTIVE], 2
   ) && !fe_hold) |=> $stable(
       fe_dc_acc
   ));
 
   a_gain_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) !($past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !($past(
       ctl_sf[OUS_SF_ACTIVE], 3
   ) && !$past(
       fe_hold
@@ -67,26 +67,26 @@ module ous_fe_chk (
   ));
 
   a_gain_load :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_load |=> fe_gain_acc == {$past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) gain_load |=> fe_gain_acc == {$past(
       cfg_fe_gain
   ), {GAIN_FRAC_SHIFT{1'b0}}});
 
   // Hold and its event
   a_hold_or :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_hold == (fe_asp || fe_defect));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fe_hold == (fe_asp || fe_defect));
 
   a_hold_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       fe_hold_event == (fe_hold && fe_sf[OUS_SF_ACTIVE]));
 
   // Flags follow the beat
   a_sf_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_sf == $past(ctl_sf, 2));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fe_sf == $past(ctl_sf, 2));
 
   c_hold_active :
-  cover property (@(posedge clk) disable iff (!rst_n) fe_hold_event);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) fe_hold_event);
   c_gain_load :
-  cover property (@(posedge clk) disable iff (!rst_n) gain_load);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) gain_load);
 
 endmodule
 

@@ -38,20 +38,20 @@ module ous_fse_chk (
 
   // Taps move only on the start beat
   a_taps_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !start |=> $stable(fse_taps));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !start |=> $stable(fse_taps));
 
   a_taps_load :
-  assert property (@(posedge clk) disable iff (!rst_n) start |=> fse_taps == $past(cfg_fse_taps));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |=> fse_taps == $past(cfg_fse_taps));
 
   // Flags and hold four cycles behind the input
   a_sf_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) fse_sf == $past(fe_sf, OUS_LAT_FSE));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fse_sf == $past(fe_sf, OUS_LAT_FSE));
 
   a_hold_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) fse_hold == $past(fe_hold, OUS_LAT_FSE));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fse_hold == $past(fe_hold, OUS_LAT_FSE));
 
   c_start :
-  cover property (@(posedge clk) disable iff (!rst_n) start);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) start);
 
 endmodule
 

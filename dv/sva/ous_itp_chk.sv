@@ -120,14 +120,14 @@ module ous_itp_chk #(
   end
 
   a_slot_per_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       int'(itp_slot_cnt) == (active_pipe[LAT-1] ? wraps_pipe[LAT-1] : 0));
 
   a_wraps_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) wraps >= 1 && wraps <= OUS_SLOTS);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wraps >= 1 && wraps <= OUS_SLOTS);
 
   a_empty_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) empty_ok);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) empty_ok);
 
   // Phase continuity. The carry is used on every active beat after the start
   // beat and holds what the clamp keeps back, as far as it fits in 26 bits.
@@ -136,14 +136,14 @@ module ous_itp_chk #(
   assign fits = v_value >= -CARRY_LIMIT && v_value < CARRY_LIMIT;
 
   a_carry_used :
-  assert property (@(posedge clk) disable iff (!rst_n) steer |-> nco_carry_use == nco_carry);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) steer |-> nco_carry_use == nco_carry);
 
   a_carry_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       !steer |-> nco_carry_use == '0 && nco_adj_use == '0);
 
   a_phase_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       fits |=> longint'(nco_phase) + longint'($signed(
       nco_carry
   )) == $past(
@@ -151,25 +151,25 @@ module ous_itp_chk #(
   ));
 
   a_phase_clamped :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> longint'(nco_phase) <= $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) 1'b1 |=> longint'(nco_phase) <= $past(
       clamp_value
   ));
 
   // Step loaded on a start, frozen under hold and on beats that are not
   // active, and always in range
   a_step_load :
-  assert property (@(posedge clk) disable iff (!rst_n) start |=> longint'(itp_step) == $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |=> longint'(itp_step) == $past(
       step_value
   ));
 
   a_step_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       !start && (lad_hold || !lad_sf[OUS_SF_ACTIVE]) |=> $stable(
       itp_step
   ));
 
   a_step_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       longint'(itp_step) >= STEP_LOW && longint'(itp_step) <= STEP_HIGH);
 
   // Timestamps strictly rising within a sector, modulo 2^22
@@ -213,14 +213,14 @@ module ous_itp_chk #(
   end
 
   a_stamps_rising :
-  assert property (@(posedge clk) disable iff (!rst_n) stamps_ok);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) stamps_ok);
 
   c_seven_slots :
-  cover property (@(posedge clk) disable iff (!rst_n) itp_slot_cnt == 3'd7);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) itp_slot_cnt == 3'd7);
   c_carry_held :
-  cover property (@(posedge clk) disable iff (!rst_n) steer && v_value > clamp_value);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) steer && v_value > clamp_value);
   c_hold_frozen :
-  cover property (@(posedge clk) disable iff (!rst_n) lad_hold && steer);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) lad_hold && steer);
 
 endmodule
 

@@ -68,6 +68,10 @@ localparam integer OUS_DO_THRESH_W = 14;
 localparam integer OUS_DO_COUNT_LSB = 16;
 localparam integer OUS_DO_COUNT_W = 8;
 
+// SYNC_WINDOW fields
+localparam integer OUS_SYNC_START_LSB = 0;
+localparam integer OUS_SYNC_LEN_LSB = 16;
+
 // SECTOR_INFO fields
 localparam integer OUS_SI_BAUDS_LSB = 0;
 localparam integer OUS_SI_BAD = 16;
