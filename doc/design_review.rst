@@ -1,0 +1,93 @@
+Design review record
+====================
+
+The plan was reviewed twice before the RTL was written, each time by
+readers who had only the requirements and the plan and worked concrete cases
+through it. The tables keep each failing case, its severity, what the design
+does about it and the test or run that covers it. Top-level tests are named
+as ``make test-top`` runs them (dv/tb), unit tests as ``make test-itp`` and
+``make test-pck`` run them.
+
+First review
+------------
+
+===== ==================================== ======== ===================================== ==============================
+case  failing case                         severity fix                                   covered by
+===== ==================================== ======== ===================================== ==============================
+DR-1  A zone switch from OSR 3.33 to 1.25  high     The NCO is the only writer of the     top-level ``osr_switch``
+      ran the first beats of the new                step and loads the zone step on its   (sync index and baud count
+      sector on the old step, so the                own start beat. Loop results carry    from baud 0); itp unit
+      baud count and sync index were                an epoch and older ones are dropped.  ``epoch``
+      wrong.
+DR-2  Acquisition at OSR 1.25 reached the  high     Feed-forward acquisition ahead of     not built yet; the rules are
+      stream near baud 170, and the                 the 20-beat look-ahead delay, with    in the datapath specification
+      projection baud was unknown.                  the hand-off at a fixed NCO baud.     (acquisition rules)
+DR-3  Detector sums of beats made before   high     Epoch tag on every beat; the slicer   itp unit ``epoch``; model
+      a zero-phase jump kicked the loop             discards pairs that straddle an       self-test (epoch discard); the
+      after the jump.                               epoch and the NCO drops older         zero-phase jump itself is not
+                                                    results.                              built yet
+DR-4  Hold between window end and          high     Hold wins, the hand-off is deferred   itp unit ``hold_track`` (step
+      hand-off either broke the coast               and the jump re-projected; past the   frozen under hold); the
+      invariant or lost the estimate.               deadline acquisition fails.           deferred hand-off is not
+                                                                                          built yet
+DR-5  A sector ending with the sync        medium   The sector end reaches the packer     top-level ``sync_end``
+      window open was closed as good                after the fixed sync latency; the
+      before the miss was known.                    verdict rides on the end beat.
+DR-6  A 300-cycle stall across sectors     high     Pending-close counter of 255 with     top-level ``long_stall`` and
+      and one-cycle read gates let later            CLOSE_LOST; every beat due while a    ``close_lost``; pck unit tests
+      sectors overtake an earlier close.            close is pending is dropped and its   (stall across one-cycle
+                                                    sector marked bad.                    sectors, saturation)
+DR-7  A zone select change at the gate     high     Two banks per zone with a commit,     top-level ``conflicts``
+      rise, or a rewrite in progress,               a stale flag, and a zone-error
+      ran a sector on wrong or torn                 sector for a rise while stale or
+      parameters.                                   copying.
+DR-8  The frequency estimate at 16 dB      high     Longest window, 16-baud blocks, a     not built yet; the target
+      over 48 bauds was worse than no               programmable lag, and gear 0 keeps    harness prints the
+      estimate.                                     integrating. The target stands and    acquisition targets as not
+                                                    the measured figure is reported.      measured
+DR-9  A loop delay of 12 cycles limited    high     Select-and-add detector, the          top-level ``loop_latency``
+      gear-0 gain and left 3 to 4% T of             adjustment added inside the NCO       measures NCO to NCO 9 cycles
+      timing error.                                 recurrence, two-stage Farrow: 9       and interpolator output to
+                                                    cycles NCO to NCO.                    NCO 5 cycles
+DR-10 A jump of +1.6 samples at S = 3.33   medium   The adjustment is clamped so the      top-level ``phase_clamp``;
+      left a beat with one instant.                 next beat starts below 8 - S - 1/64,  itp unit ``adj_clamp``
+                                                    and the rest carries on.
+===== ==================================== ======== ===================================== ==============================
+
+Second review
+-------------
+
+===== ==================================== ======== ===================================== ==============================
+case  failing case                         severity fix                                   covered by
+===== ==================================== ======== ===================================== ==============================
+R2-1  A weak but healthy sector raised     high     The dropout detector measures the     model self-test (dropout on
+      the dropout flag on the same mean             magnitude before the gain, so a weak  the pre-gain magnitude); a
+      magnitude that the gain loop used,            signal is never held against the      top-level weak-sector test is
+      so hold froze the gain that would             loop that would level it.             still to be written
+      have levelled it.
+R2-2  Hold on the start beat kept the old  high     The start-beat load of the zone step  itp unit ``start_hold``
+      step, so acquisition would predict            has priority over hold, and that
+      the wrong instants.                           beat is exempt from the coast rule.
+R2-3  One asperity in mid-preamble left    high     Blocks are numbered through a gap,    not built yet; the rule is in
+      no block pair L apart, and the                valid blocks L apart pair up, the     the datapath specification
+      phase was projected from the wrong            window extends until enough pairs     (acquisition rules)
+      centre.                                       exist, and the phase is projected
+                                                    from the mean accepted position.
+R2-4  A sector ending before the sync      medium   Any sector with sync enabled that     top-level ``sync_end``
+      window opened was delivered as                ends without an accepted mark is a    (sector ends before the
+      good.                                         sync miss and bad.                    window opens)
+===== ==================================== ======== ===================================== ==============================
+
+Findings during the build
+-------------------------
+
+========================================= ======================================== =====================
+case                                      fix                                      covered by
+========================================= ======================================== =====================
+Loop results of the last tracking beats   A, dS and the carry act only on active   model self-test (start
+were applied to the idle beats after a    beats, so every active beat, the start   beats of 2 to 7
+sector and pushed the next start beat to  beat included, has two to seven          instants)
+a single instant.                         instants.
+The step register left reset at 0 and     The step resets to 2.0 and the zone      model self-test, itp
+was clamped on the first idle beat.       step is clamped on its load.             unit ``step_sat``
+========================================= ======================================== =====================
