@@ -37,6 +37,12 @@ elab:
 	  fi; \
 	done
 
+# Synthesis and timing of the full-size design at the slow corner
+synth:
+	@for top in $(TOPS); do \
+	  $(call synth_run,rtl/$$top.f,$$top,syn/ous.sdc,$(BUILD)/synth/$$top) OUS_MACROS SYNTHESIS || exit 1; \
+	done
+
 # Unit, model and top-level tests
 -include dv/unit/itp/itp.mk
 -include dv/unit/pck/pck.mk
@@ -56,3 +62,8 @@ CI_TARGETS := lint elab test-model test-itp test-pck formal-pck test-top targets
 .PHONY: ci
 ci:
 	@scripts/run_checks.sh $(CI_TARGETS)
+
+# Deliberate test bugs: each row of dv/mutants/mutants.tsv in a copy of the RTL
+.PHONY: mutants
+mutants:
+	@python3 scripts/mutants.py run

@@ -1,0 +1,232 @@
+#!/usr/bin/env python3
+"""Draws and runs one-line RTL mutants.
+
+draw: picks lines with shuf from the files of the named units, picks each
+line's fault from a fixed list of operators, and appends rows to the table.
+run:  applies each row to a copy of the repository and runs its test there.
+"""
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+TABLE = "dv/mutants/mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
+
+# Fixed operator list, tried in this order on each drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (">=", ">"),
+    (" > ", " >= "),
+    (" < ", " > "),
+    (" + ", " - "),
+    (" - ", " + "),
+    (">>>", ">>"),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("~", ""),
+    ("!", ""),
+]
+
+CONTROL = re.compile(
+    r"\b(if|case|else)\b|valid|start|end\b|_end|state|count|cnt|full|empty|pend|"
+    r"flag|track|hold|epoch|last|keep|drop|lock|stale|copy|busy|found|miss|ready"
+)
+SKIP = re.compile(r"^\s*(//|`|input|output|inout|wire\s*\[|reg\s|wire\s|localparam|parameter|module|endmodule|genvar|integer)")
+
+
+def candidate_lines(path):
+    rows = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, start=1):
+            body = text.split("//")[0].rstrip("\n")
+            if not body.strip() or SKIP.match(body):
+                continue
+            for old, new in OPERATORS:
+                if old in body and not (old == "!" and "!=" in body):
+                    rows.append((number, body, old, new))
+                    break
+    return rows
+
+
+def shuf(items, seed):
+    """Orders items with shuf and a fixed random source."""
+    source = subprocess.run(
+        ["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True, check=True
+    ).stdout
+    src_path = os.path.join("build", "mutants", "random_source")
+    os.makedirs(os.path.dirname(src_path), exist_ok=True)
+    with open(src_path, "wb") as handle:
+        handle.write(source)
+    text = "\n".join(str(i) for i in range(len(items))) + "\n"
+    out = subprocess.run(
+        ["shuf", f"--random-source={src_path}"], input=text, capture_output=True, text=True, check=True
+    ).stdout
+    return [items[int(i)] for i in out.split()]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows):
+    header = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            header = [line for line in handle if line.startswith("#")]
+    with open(TABLE, "w") as handle:
+        handle.writelines(header)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for spec in args.unit:
+        units, count, test = spec.split(":")
+        unit = units.split("+")[0]
+        pattern = "|".join(units.split("+"))
+        files = sorted(
+            os.path.join("rtl", name)
+            for name in os.listdir("rtl")
+            if re.fullmatch(rf"(?:{pattern})(_\w+)?\.v", name)
+        )
+        pool = {"control": [], "data": []}
+        for path in files:
+            for number, body, old, new in candidate_lines(path):
+                if (path, str(number)) in taken:
+                    continue
+                kind = "control" if CONTROL.search(body) else "data"
+                pool[kind].append((path, number, body, old, new))
+        want = int(count)
+        picks = []
+        control_share = (want + 1) // 2
+        for kind, share in (("control", control_share), ("data", want - control_share)):
+            ordered = shuf(pool[kind], f"{args.seed}-{unit}-{kind}")
+            picks += [(kind, item) for item in ordered[:share]]
+        for kind, (path, number, body, old, new) in picks:
+            rows.append(
+                {
+                    "id": str(next_id),
+                    "unit": unit,
+                    "file": path,
+                    "line": str(number),
+                    "kind": kind,
+                    "old": body.strip(),
+                    "new": body.strip().replace(old, new, 1),
+                    "test": test,
+                    "note": "",
+                }
+            )
+            next_id += 1
+    write_table(rows)
+    print(f"{len(rows)} rows in {TABLE}")
+
+
+def run(args):
+    rows = read_table()
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    root = os.getcwd()
+    work = os.path.join(root, "build", "mutants")
+    os.makedirs(work, exist_ok=True)
+    killed = survived = waived = 0
+    results = []
+    for row in rows:
+        if row["note"].startswith("waived") or row["note"].startswith("equivalent"):
+            waived += 1
+            results.append((row["id"], "waived", row["note"]))
+            print(f"mutant {row['id']}: {row['note']}")
+            continue
+        copy = os.path.join(work, f"m{row['id']}")
+        shutil.rmtree(copy, ignore_errors=True)
+        shutil.copytree(
+            root, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__")
+        )
+        path = os.path.join(copy, row["file"])
+        with open(path) as handle:
+            lines = handle.readlines()
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
+            # The file moved on: follow the line if its text is still there once
+            matches = [i for i, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
+            if len(matches) != 1:
+                print(f"mutant {row['id']}: line gone, row stale")
+                results.append((row["id"], "stale", ""))
+                survived += 1
+                continue
+            index = matches[0]
+        lines[index] = lines[index].replace(row["old"], row["new"], 1)
+        with open(path, "w") as handle:
+            handle.writelines(lines)
+        build = subprocess.run(
+            ["make", "--no-print-directory", "-C", copy, "lint-verilator"],
+            capture_output=True,
+            text=True,
+        )
+        if build.returncode != 0:
+            print(f"mutant {row['id']}: does not build")
+            results.append((row["id"], "no-build", ""))
+            survived += 1
+            continue
+        start = time.time()
+        try:
+            test = subprocess.run(
+                ["make", "--no-print-directory", "-C", copy, row["test"]],
+                capture_output=True,
+                text=True,
+                timeout=args.timeout,
+            )
+            status = "killed" if test.returncode != 0 else "survived"
+        except subprocess.TimeoutExpired:
+            status = "survived (time-out)"
+        took = time.time() - start
+        if status == "killed":
+            killed += 1
+            shutil.rmtree(copy, ignore_errors=True)
+        else:
+            survived += 1
+        results.append((row["id"], status, f"{took:.0f}s"))
+        print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {status} in {took:.0f}s")
+    with open(os.path.join(work, "results.tsv"), "w") as handle:
+        for result in results:
+            handle.write("\t".join(result) + "\n")
+    print(f"mutants: {killed + waived} passed, {survived} failed")
+    return 0 if survived == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--seed", default="ouessant")
+    draw_parser.add_argument("unit", nargs="+", help="UNIT[+UNIT..]:COUNT:MAKE_TARGET")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--ids", default="")
+    run_parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
