@@ -149,11 +149,30 @@ def run(args):
     os.makedirs(work, exist_ok=True)
     killed = survived = waived = 0
     results = []
+
+    # Every test must pass on an unmutated copy, or its kills mean nothing
+    baseline = {}
+    for test in sorted({row["test"] for row in rows}):
+        copy = os.path.join(work, "baseline")
+        shutil.rmtree(copy, ignore_errors=True)
+        shutil.copytree(root, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+        check = subprocess.run(
+            ["make", "--no-print-directory", "-C", copy, test], capture_output=True, text=True
+        )
+        baseline[test] = check.returncode == 0
+        print(f"baseline {test}: {'passes' if baseline[test] else 'FAILS'}")
+        shutil.rmtree(copy, ignore_errors=True)
+
     for row in rows:
         if row["note"].startswith("waived") or row["note"].startswith("equivalent"):
             waived += 1
             results.append((row["id"], "waived", row["note"]))
             print(f"mutant {row['id']}: {row['note']}")
+            continue
+        if not baseline[row["test"]]:
+            print(f"mutant {row['id']}: {row['test']} fails unmutated, not judged")
+            results.append((row["id"], "not judged", ""))
+            survived += 1
             continue
         copy = os.path.join(work, f"m{row['id']}")
         shutil.rmtree(copy, ignore_errors=True)
