@@ -347,17 +347,23 @@ beats.
 A due beat is written into the 64-beat FIFO at the end of cycle ``b + 36``
 unless one of these holds, checked in order:
 
-1. a close is pending, or the sector is already dropping: the beat is
-   dropped and the sector marked bad;
+1. a close is pending at the start of the cycle, or the sector is already
+   dropping: the beat is dropped and the sector marked bad. A beat dropped
+   only because a close was pending does not make the sector dropping, so
+   its later beats are written again once the pending closes are gone;
 2. the FIFO holds 64 beats at the start of that cycle (a read in the same
    cycle does not make room): the beat is dropped, OVERFLOW is set, and the
    sector is marked bad and dropping.
 
 A close that meets either case becomes a pending close: an empty TLAST beat
-with the bad flag. Pending closes are counted (8 bits) and written one a
+with the bad flag. A close that meets a full FIFO also sets OVERFLOW, unless
+a pending close was the reason. Samples are taken only on active beats, and
+the baud count of a sector (SECTOR_INFO) counts every sample that entered
+the packer, dropped ones included, modulo 2^16. Pending closes are counted (8 bits) and written one a
 cycle, in order, whenever the FIFO has room at the start of a cycle and no
-other beat is written. A close that would take the count past 255 is lost
-and sets CLOSE_LOST.
+other beat is written, so a close deferred in cycle t is written in t+1 at
+the earliest. A close that would take the count past 255 is lost and sets
+CLOSE_LOST, unless a pending close is written in the same cycle.
 
 A sector is bad when it is a zone-error sector, when it has a sync miss or
 an acquisition failure, or when any of its beats or its close was dropped.

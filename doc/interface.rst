@@ -74,8 +74,8 @@ The stream is AXI4-Stream. A beat transfers when ``axis_tvalid`` and
 it transfers. Samples are 8-bit two's complement in the order the bauds were
 taken, lane 0 first. Every beat except a sector's last has TKEEP 0xFF and
 TLAST 0. The last beat has TLAST 1 and TKEEP set for lanes 0 to r - 1, where
-r is the number of samples left (0 to 8); a sector with no samples left is
-closed by a beat with TKEEP 0. Lanes outside TKEEP carry 0 in TDATA and TUSER.
+r is the number of samples left (0 to 7). A sector whose sample count is a
+multiple of 8 is therefore closed by a beat with TKEEP 0. Lanes outside TKEEP carry 0 in TDATA and TUSER.
 TUSER[8] is the bad flag, meaningful on the TLAST beat and 0 elsewhere.
 
 The output FIFO holds 64 beats. When a beat is due and the FIFO is full the
