@@ -292,9 +292,11 @@ module ous_pck (
       .pck_rd_side (pck_out_side)
   );
 
-  assign axis_tlast = pck_out_side[SIDE_W-1];
-  assign axis_tuser = {pck_out_side[SIDE_W-2], pck_out_side[LANES-1:0]};
-  assign axis_tkeep = pck_out_side[2*LANES-1:LANES];
+  // The side bits come from RAM rows that reset does not clear, so they are
+  // gated with TVALID to keep TLAST, TKEEP and TUSER low in and out of reset.
+  assign axis_tlast = axis_tvalid & pck_out_side[SIDE_W-1];
+  assign axis_tuser = {LANES + 1{axis_tvalid}} & {pck_out_side[SIDE_W-2], pck_out_side[LANES-1:0]};
+  assign axis_tkeep = {LANES{axis_tvalid}} & pck_out_side[2*LANES-1:LANES];
 
   // Events and close info to the register file
   always @(posedge clk or negedge rst_n) begin
