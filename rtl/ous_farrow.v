@@ -25,8 +25,8 @@ module ous_farrow (
   localparam integer SCALED_W = TERM_W + RECIP_W + 1;
   localparam integer OUT_W = SCALED_W - OUS_FAR_SHIFT;
   localparam [SCALED_W-1:0] ROUND_HALF = 1 << (OUS_FAR_SHIFT - 1);
-  localparam [31:0] RECIP_FULL = OUS_FAR_RECIP;
-  localparam signed [RECIP_W-1:0] RECIP = RECIP_FULL[RECIP_W-1:0];
+  localparam integer LOW_W = OUS_FAR_SHIFT;
+  localparam integer HIGH_W = SCALED_W - LOW_W;
   localparam signed [OUT_W-1:0] Z_MAX = (1 << (OUS_ITP_W - 1)) - 1;
   localparam signed [OUT_W-1:0] Z_MIN = -(1 << (OUS_ITP_W - 1));
 
@@ -37,6 +37,19 @@ module ous_farrow (
   input wire [OUS_FSE_W-1:0] x_after;
   input wire [OUS_MU_W-1:0] mu;
   output wire [OUS_ITP_W-1:0] z;
+
+  // csa returns {carry, sum} of three operands
+  function [2*SCALED_W-1:0] csa;
+    input [SCALED_W-1:0] a;
+    input [SCALED_W-1:0] b;
+    input [SCALED_W-1:0] c;
+    reg [SCALED_W-2:0] majority;
+    begin
+      majority = (a[SCALED_W-2:0] & b[SCALED_W-2:0]) | (a[SCALED_W-2:0] & c[SCALED_W-2:0]) |
+          (b[SCALED_W-2:0] & c[SCALED_W-2:0]);
+      csa = {majority, 1'b0, a ^ b ^ c};
+    end
+  endfunction
 
   // Coefficients
   wire signed [OUS_FAR_COEF_W-1:0] xa = {
@@ -101,20 +114,43 @@ module ous_farrow (
   end
 
   // Scale by 683 / 2^22, round, add x and saturate. Adding x at 2^22 before
-  // the shift gives the same result as adding it after.
-  wire signed [SCALED_W-1:0] itp_term_ext = {
-    {(SCALED_W - TERM_W) {itp_term_s3[TERM_W-1]}}, itp_term_s3
-  };
-  wire signed [SCALED_W-1:0] itp_x_ext = {
+  // the shift gives the same result as adding it after. The product is
+  // written as 683 T = (T << 9) + (T << 7) + (T << 5) + (T << 3) + (T << 1) + T,
+  // and these six terms, the rounding half and x are reduced in carry-save
+  // form before one carry-select add, to leave time for the compactor.
+  wire [SCALED_W-1:0] itp_term_ext = {{(SCALED_W - TERM_W) {itp_term_s3[TERM_W-1]}}, itp_term_s3};
+  wire [SCALED_W-1:0] itp_x_ext = {
     {(SCALED_W - OUS_FSE_W - OUS_FAR_SHIFT) {itp_x_s3[OUS_FSE_W-1]}},
     itp_x_s3,
     {OUS_FAR_SHIFT{1'b0}}
   };
+
+  wire [2*SCALED_W-1:0] itp_cs_a = csa(itp_term_ext << 9, itp_term_ext << 7, itp_term_ext << 5);
+  wire [2*SCALED_W-1:0] itp_cs_b = csa(itp_term_ext << 3, itp_term_ext << 1, itp_term_ext);
+  wire [2*SCALED_W-1:0] itp_cs_c = csa(
+      itp_cs_a[SCALED_W-1:0], itp_cs_a[2*SCALED_W-1:SCALED_W], itp_cs_b[SCALED_W-1:0]
+  );
+  wire [2*SCALED_W-1:0] itp_cs_d = csa(itp_cs_b[2*SCALED_W-1:SCALED_W], ROUND_HALF, itp_x_ext);
+  wire [2*SCALED_W-1:0] itp_cs_e = csa(
+      itp_cs_c[SCALED_W-1:0], itp_cs_c[2*SCALED_W-1:SCALED_W], itp_cs_d[SCALED_W-1:0]
+  );
+  wire [2*SCALED_W-1:0] itp_cs_f = csa(
+      itp_cs_e[SCALED_W-1:0], itp_cs_e[2*SCALED_W-1:SCALED_W], itp_cs_d[2*SCALED_W-1:SCALED_W]
+  );
+
+  // Carry-select add. The bits below 2^22 only give the carry into the
+  // result, and the upper part is added for both carries beside it.
+  wire [SCALED_W-1:0] itp_sum_a = itp_cs_f[SCALED_W-1:0];
+  wire [SCALED_W-1:0] itp_sum_b = itp_cs_f[2*SCALED_W-1:SCALED_W];
   /* verilator lint_off UNUSEDSIGNAL */
   // The fraction below 2^22 is dropped by the rounding shift
-  wire signed [SCALED_W-1:0] itp_scaled = itp_term_ext * RECIP + $signed(ROUND_HALF) + itp_x_ext;
+  wire [LOW_W:0] itp_low = {1'b0, itp_sum_a[LOW_W-1:0]} + {1'b0, itp_sum_b[LOW_W-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [OUT_W-1:0] itp_out = itp_scaled[SCALED_W-1:OUS_FAR_SHIFT];
+  wire [HIGH_W-1:0] itp_high_0 = itp_sum_a[SCALED_W-1:LOW_W] + itp_sum_b[SCALED_W-1:LOW_W];
+  wire [HIGH_W-1:0] itp_high_1 = itp_sum_a[SCALED_W-1:LOW_W] + itp_sum_b[SCALED_W-1:LOW_W] +
+      {{(HIGH_W - 1) {1'b0}}, 1'b1};
+  wire [HIGH_W-1:0] itp_scaled = itp_low[LOW_W] ? itp_high_1 : itp_high_0;
+  wire signed [OUT_W-1:0] itp_out = itp_scaled;
 
   assign z = (itp_out > Z_MAX) ? Z_MAX[OUS_ITP_W-1:0] :
              (itp_out < Z_MIN) ? Z_MIN[OUS_ITP_W-1:0] : itp_out[OUS_ITP_W-1:0];

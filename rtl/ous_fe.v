@@ -46,6 +46,7 @@ module ous_fe (
   localparam integer GAIN_STEP_W = GAIN_ERR_W + GAIN_FRAC_SHIFT;
   localparam integer GAIN_SUM_W = OUS_GAIN_ACC_W + 2;
   localparam [PROD_W-1:0] ROUND_HALF = 1 << (ROUND_SHIFT - 1);
+  localparam integer DIGITS = OUS_GAIN_W / 2 + 1;
   localparam [OUS_GAIN_ACC_W-1:0] GAIN_ACC_MAX = {OUS_GAIN_ACC_W{1'b1}};
   localparam [OUS_DC_ACC_W-1:0] DC_ACC_MAX = {1'b0, {(OUS_DC_ACC_W - 1) {1'b1}}};
   localparam [OUS_DC_ACC_W-1:0] DC_ACC_MIN = {1'b1, {(OUS_DC_ACC_W - 1) {1'b0}}};
@@ -67,6 +68,47 @@ module ous_fe (
   output reg [OUS_SF_W-1:0] fe_sf;
   output wire fe_hold;
   output wire fe_hold_event;
+
+  // Radix-4 Booth digits of the unsigned gain, as {neg, two, one}
+  function [3*DIGITS-1:0] booth_encode;
+    input [OUS_GAIN_W-1:0] gain;
+    reg [2*DIGITS:0] bits;
+    reg [DIGITS-1:0] one;
+    reg [DIGITS-1:0] two;
+    reg [DIGITS-1:0] neg;
+    integer d;
+    begin
+      bits = {{(2 * DIGITS - OUS_GAIN_W) {1'b0}}, gain, 1'b0};
+      for (d = 0; d < DIGITS; d = d + 1) begin
+        one[d] = bits[2*d+1] ^ bits[2*d];
+        two[d] = (bits[2*d+2] & ~bits[2*d+1] & ~bits[2*d]) |
+            (~bits[2*d+2] & bits[2*d+1] & bits[2*d]);
+        neg[d] = bits[2*d+2];
+      end
+      booth_encode = {neg, two, one};
+    end
+  endfunction
+
+  // u times the gain, one partial product per digit. A negative digit adds
+  // the complement and a one at its weight.
+  function [PROD_W-1:0] booth_product;
+    input [OUS_FE_U_W-1:0] u;
+    input [3*DIGITS-1:0] digits;
+    reg [PROD_W-1:0] u_ext;
+    reg [PROD_W-1:0] part;
+    reg [PROD_W-1:0] sum;
+    integer d;
+    begin
+      u_ext = {{(PROD_W - OUS_FE_U_W) {u[OUS_FE_U_W-1]}}, u};
+      sum   = {PROD_W{1'b0}};
+      for (d = 0; d < DIGITS; d = d + 1) begin
+        part = ({PROD_W{digits[d]}} & u_ext) | ({PROD_W{digits[DIGITS+d]}} & (u_ext << 1));
+        part = part ^ {PROD_W{digits[2*DIGITS+d]}};
+        sum  = sum + (part << (2 * d)) + ({{(PROD_W - 1) {1'b0}}, digits[2*DIGITS+d]} << (2 * d));
+      end
+      booth_product = sum;
+    end
+  endfunction
 
   integer i;
   genvar lane;
@@ -171,18 +213,15 @@ module ous_fe (
 
   // Gain
   reg [OUS_GAIN_ACC_W-1:0] fe_gain_acc;
-  wire [OUS_GAIN_W-1:0] fe_gain;
+  reg [3*DIGITS-1:0] fe_gain_digits;
   wire [FE_BUS_W-1:0] fe_v;
   wire [DC_ERR_W*OUS_LANES-1:0] fe_u_ext;
   reg [DC_ERR_W-1:0] fe_dc_err;
 
-  assign fe_gain = fe_gain_acc[OUS_GAIN_ACC_W-1:GAIN_FRAC_SHIFT];
-
   generate
     for (lane = 0; lane < OUS_LANES; lane = lane + 1) begin : g_gain
-      wire signed [OUS_FE_U_W-1:0] u;
-      wire signed [OUS_GAIN_W:0] gain_signed;
-      wire signed [PROD_W-1:0] product;
+      wire [OUS_FE_U_W-1:0] u;
+      wire [PROD_W-1:0] product;
       /* verilator lint_off UNUSEDSIGNAL */
       // Bits below the rounding point are dropped
       wire [PROD_W-1:0] rounded;
@@ -192,8 +231,7 @@ module ous_fe (
       wire under;
 
       assign u = fe_u_s2[lane*OUS_FE_U_W+:OUS_FE_U_W];
-      assign gain_signed = {1'b0, fe_gain};
-      assign product = u * gain_signed;
+      assign product = booth_product(u, fe_gain_digits);
       assign rounded = product + ROUND_HALF;
       assign scaled = rounded[PROD_W-1:ROUND_SHIFT];
 
@@ -329,13 +367,18 @@ module ous_fe (
 
   // A start beat with GAIN_LOAD overrides the update landing in the same
   // cycle, because that start beat is the one that must see the loaded gain.
+  // The Booth digits of the gain are registered beside it, so the multiply
+  // starts from flops rather than from a recoding of the accumulator.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_gain_acc <= OUS_GAIN_RESET[OUS_GAIN_ACC_W-1:0];
+      fe_gain_digits <= booth_encode(OUS_GAIN_RESET[OUS_GAIN_ACC_W-1:GAIN_FRAC_SHIFT]);
     end else if (fe_gain_load_s1) begin
       fe_gain_acc <= {cfg_fe_gain, {GAIN_FRAC_SHIFT{1'b0}}};
+      fe_gain_digits <= booth_encode(cfg_fe_gain);
     end else if (fe_gain_upd_s4) begin
       fe_gain_acc <= fe_gain_next;
+      fe_gain_digits <= booth_encode(fe_gain_next[OUS_GAIN_ACC_W-1:GAIN_FRAC_SHIFT]);
     end
   end
 

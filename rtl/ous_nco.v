@@ -1,9 +1,10 @@
 // Timing NCO. Every cycle we take the beat on lad_* and find its instants
-// P + j*T, the count n of those inside the beat and the phase of the next
-// beat, all in one cycle. The multiples of the step are registered from the
-// previous step, and the adjustment and carry are folded into carry-save
-// form first, so the loop is one carry-save level, one carry-propagate add
-// and a select.
+// P + j*T, the count n of those inside the beat and the phase and carry of
+// the next beat, all in one cycle. The multiples of S and of the zone step
+// are registers, so the instants for either step are plain adds and the
+// candidates of an active beat are carry-save levels and one add. Of the
+// beat flags only hold acts ahead of the adders, and the others pick among
+// finished sums at the end.
 module ous_nco (
     clk,
     rst_n,
@@ -30,10 +31,12 @@ module ous_nco (
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer SUM_W = OUS_PHASE_W + 5;
+  // V and W stay within 2^26 + 2^24 in magnitude, so 28 bits hold them
+  localparam integer SUM_W = OUS_PHASE_W + 3;
+  localparam integer LOW_W = SUM_W / 2;
+  localparam integer HIGH_W = SUM_W - LOW_W;
   localparam integer MULT_W = OUS_STEP_W + 3;
   localparam integer INST_W = MULT_W + 1;
-  localparam integer STEP_SUM_W = OUS_STEP_W + 2;
   localparam integer DSTEP_X_W = OUS_DSTEP_W + 3;
   localparam integer LANE_BUS_W = OUS_SLOTS * OUS_LANE_W;
   localparam integer MU_BUS_W = OUS_SLOTS * OUS_MU_W;
@@ -57,6 +60,8 @@ module ous_nco (
   localparam [DSTEP_X_W-1:0] DSTEP_TIMES_3 = 3;
   localparam [DSTEP_X_W-1:0] DSTEP_TIMES_5 = 5;
   localparam [DSTEP_X_W-1:0] DSTEP_TIMES_7 = 7;
+  localparam [SUM_W-1:0] STEP_MIN_WIDE = {{(SUM_W - OUS_STEP_W) {1'b0}}, OUS_STEP_MIN};
+  localparam [SUM_W-1:0] STEP_MAX_WIDE = {{(SUM_W - OUS_STEP_W) {1'b0}}, OUS_STEP_MAX};
   localparam [MULT_W-1:0] STEP_MIN_X3 = TIMES_3 * OUS_STEP_MIN;
   localparam [MULT_W-1:0] STEP_MIN_X5 = TIMES_5 * OUS_STEP_MIN;
   localparam [MULT_W-1:0] STEP_MIN_X7 = TIMES_7 * OUS_STEP_MIN;
@@ -98,6 +103,22 @@ module ous_nco (
     end
   endfunction
 
+  // Carry-select add. The upper half is summed for both carries beside the
+  // lower half, so the sign is ready about half a ripple earlier.
+  function [SUM_W-1:0] add_split;
+    input [SUM_W-1:0] a;
+    input [SUM_W-1:0] b;
+    reg [LOW_W:0] low;
+    reg [HIGH_W-1:0] high_0;
+    reg [HIGH_W-1:0] high_1;
+    begin
+      low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]};
+      high_0 = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W];
+      high_1 = a[SUM_W-1:LOW_W] + b[SUM_W-1:LOW_W] + {{(HIGH_W - 1) {1'b0}}, 1'b1};
+      add_split = {low[LOW_W] ? high_1 : high_0, low[LOW_W-1:0]};
+    end
+  endfunction
+
   integer j;
   genvar k;
 
@@ -117,13 +138,20 @@ module ous_nco (
   reg itp_zone_sat;
 
   // Loop result, registered on arrival
-  reg itp_loop_valid;
   reg [OUS_ADJ_W-1:0] itp_loop_adj;
   reg [OUS_DSTEP_W-1:0] itp_loop_dstep;
   reg [DSTEP_X_W-1:0] itp_loop_dstep_x3;
   reg [DSTEP_X_W-1:0] itp_loop_dstep_x5;
   reg [DSTEP_X_W-1:0] itp_loop_dstep_x7;
-  reg [OUS_EPOCH_W-1:0] itp_loop_epoch;
+  reg itp_loop_match;
+  reg [SUM_W-1:0] itp_loop_below;
+  reg [SUM_W-1:0] itp_loop_above;
+
+  // Beat decode. A zone-error beat is no start, and A, dS and C act only on
+  // active beats after the start beat.
+  wire itp_start = lad_sf[OUS_SF_START] & ~lad_sf[OUS_SF_ZERR];
+  wire itp_steer = lad_sf[OUS_SF_ACTIVE] & ~itp_start;
+  wire [OUS_EPOCH_W-1:0] itp_beat_epoch = itp_epoch + {{(OUS_EPOCH_W - 1) {1'b0}}, itp_start};
 
   // Clamped zone step and loop result
   wire itp_cfg_low = cfg_step < OUS_STEP_MIN;
@@ -133,6 +161,9 @@ module ous_nco (
   wire [MULT_W-1:0] itp_cfg_step_ext = {{(MULT_W - OUS_STEP_W) {1'b0}}, itp_cfg_step};
   wire [DSTEP_X_W-1:0] itp_dstep_ext = {
     {(DSTEP_X_W - OUS_DSTEP_W) {tl_loop_dstep[OUS_DSTEP_W-1]}}, tl_loop_dstep
+  };
+  wire [SUM_W-1:0] itp_dstep_wide = {
+    {(SUM_W - OUS_DSTEP_W) {tl_loop_dstep[OUS_DSTEP_W-1]}}, tl_loop_dstep
   };
 
   // The zone-step registers stay out of reset and follow cfg_step through
@@ -145,64 +176,101 @@ module ous_nco (
     itp_zone_sat <= itp_cfg_low | itp_cfg_high;
   end
 
+  // The epoch test is made on arrival against the epoch that the next beat
+  // inherits. A start beat, whose epoch moves on, never applies a result, so
+  // the early compare gives the same answer. An adjustment that fails it is
+  // zeroed here, which leaves only the hold flag in front of the adders.
+  wire itp_loop_ok = tl_loop_valid & (tl_loop_epoch == itp_beat_epoch);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      itp_loop_valid <= 1'b0;
       itp_loop_adj <= {OUS_ADJ_W{1'b0}};
       itp_loop_dstep <= {OUS_DSTEP_W{1'b0}};
       itp_loop_dstep_x3 <= {DSTEP_X_W{1'b0}};
       itp_loop_dstep_x5 <= {DSTEP_X_W{1'b0}};
       itp_loop_dstep_x7 <= {DSTEP_X_W{1'b0}};
-      itp_loop_epoch <= {OUS_EPOCH_W{1'b0}};
+      itp_loop_match <= 1'b0;
+      itp_loop_below <= {SUM_W{1'b0}};
+      itp_loop_above <= {SUM_W{1'b0}};
     end else begin
-      itp_loop_valid <= tl_loop_valid;
-      itp_loop_adj <= tl_loop_adj;
+      itp_loop_adj <= itp_loop_ok ? tl_loop_adj : {OUS_ADJ_W{1'b0}};
       itp_loop_dstep <= tl_loop_dstep;
       itp_loop_dstep_x3 <= DSTEP_TIMES_3 * itp_dstep_ext;
       itp_loop_dstep_x5 <= DSTEP_TIMES_5 * itp_dstep_ext;
       itp_loop_dstep_x7 <= DSTEP_TIMES_7 * itp_dstep_ext;
-      itp_loop_epoch <= tl_loop_epoch;
+      itp_loop_match <= itp_loop_ok;
+      itp_loop_below <= itp_dstep_wide - STEP_MIN_WIDE;
+      itp_loop_above <= itp_dstep_wide - STEP_MAX_WIDE - {{(SUM_W - 1) {1'b0}}, 1'b1};
     end
   end
 
-  // Beat decode. A zone-error beat is no start, and A, dS and C act only on
-  // active beats after the start beat.
-  wire itp_start = lad_sf[OUS_SF_START] & ~lad_sf[OUS_SF_ZERR];
-  wire itp_steer = lad_sf[OUS_SF_ACTIVE] & ~itp_start;
-  wire [OUS_EPOCH_W-1:0] itp_beat_epoch = itp_epoch + {{(OUS_EPOCH_W - 1) {1'b0}}, itp_start};
-  wire itp_apply = itp_loop_valid & (itp_loop_epoch == itp_beat_epoch) & ~lad_hold & itp_steer;
+  wire itp_apply = itp_loop_match & ~lad_hold & itp_steer;
 
-  // Step multiples in use, T_0 to T_8
-  wire [MULT_W-1:0] itp_mult[0:8];
+  // Multiples of S and of the zone step, T_0 to T_8
+  wire [MULT_W-1:0] itp_smult[0:8];
+  wire [MULT_W-1:0] itp_zmult[0:7];
+
+  assign itp_smult[0] = {MULT_W{1'b0}};
+  assign itp_smult[1] = {{(MULT_W - OUS_STEP_W) {1'b0}}, itp_step};
+  assign itp_smult[2] = itp_smult[1] << 1;
+  assign itp_smult[3] = itp_step_x3;
+  assign itp_smult[4] = itp_smult[1] << 2;
+  assign itp_smult[5] = itp_step_x5;
+  assign itp_smult[6] = itp_smult[3] << 1;
+  assign itp_smult[7] = itp_step_x7;
+  assign itp_smult[8] = itp_smult[1] << 3;
+
+  assign itp_zmult[0] = {MULT_W{1'b0}};
+  assign itp_zmult[1] = {{(MULT_W - OUS_STEP_W) {1'b0}}, itp_zone_step};
+  assign itp_zmult[2] = itp_zmult[1] << 1;
+  assign itp_zmult[3] = itp_zone_step_x3;
+  assign itp_zmult[4] = itp_zmult[1] << 2;
+  assign itp_zmult[5] = itp_zone_step_x5;
+  assign itp_zmult[6] = itp_zmult[3] << 1;
+  assign itp_zmult[7] = itp_zone_step_x7;
+
+  // Step in use, as the checker sees it
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [OUS_STEP_W-1:0] itp_step_use = itp_start ? itp_zone_step : itp_step;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign itp_mult[0] = {MULT_W{1'b0}};
-  assign itp_mult[1] = {{(MULT_W - OUS_STEP_W) {1'b0}}, itp_step_use};
-  assign itp_mult[2] = itp_mult[1] << 1;
-  assign itp_mult[3] = itp_start ? itp_zone_step_x3 : itp_step_x3;
-  assign itp_mult[4] = itp_mult[1] << 2;
-  assign itp_mult[5] = itp_start ? itp_zone_step_x5 : itp_step_x5;
-  assign itp_mult[6] = itp_mult[3] << 1;
-  assign itp_mult[7] = itp_start ? itp_zone_step_x7 : itp_step_x7;
-  assign itp_mult[8] = itp_mult[1] << 3;
-
-  // Instants and the count n
-  wire [INST_W-1:0] itp_inst[0:6];
-  wire [6:0] itp_inside;
-  wire [7:1] itp_last;
+  // Instants and the count n. We compute them for both steps and select
+  // afterwards, so that the start decode and its fan-out never sit in front
+  // of an adder.
+  wire [INST_W-1:0] itp_inst_s[0:7];
+  wire [INST_W-1:0] itp_inst_z[0:7];
+  wire [6:0] itp_inside_s;
+  wire [6:0] itp_inside_z;
+  wire [7:1] itp_last_s;
+  wire [7:1] itp_last_z;
 
   generate
-    for (k = 0; k < 7; k = k + 1) begin : g_inst
-      assign itp_inst[k]   = {{(INST_W - OUS_PHASE_W) {1'b0}}, itp_phase} + {1'b0, itp_mult[k]};
-      assign itp_inside[k] = ~(|itp_inst[k][INST_W-1:OUS_PHASE_W]);
+    for (k = 0; k < 8; k = k + 1) begin : g_inst_sz
+      assign itp_inst_s[k] = {{(INST_W - OUS_PHASE_W) {1'b0}}, itp_phase} + {1'b0, itp_smult[k]};
+      assign itp_inst_z[k] = {{(INST_W - OUS_PHASE_W) {1'b0}}, itp_phase} + {1'b0, itp_zmult[k]};
+    end
+    for (k = 0; k < 7; k = k + 1) begin : g_inside
+      assign itp_inside_s[k] = ~(|itp_inst_s[k][INST_W-1:OUS_PHASE_W]);
+      assign itp_inside_z[k] = ~(|itp_inst_z[k][INST_W-1:OUS_PHASE_W]);
     end
     for (k = 1; k < 7; k = k + 1) begin : g_last
-      assign itp_last[k] = itp_inside[k-1] & ~itp_inside[k];
+      assign itp_last_s[k] = itp_inside_s[k-1] & ~itp_inside_s[k];
+      assign itp_last_z[k] = itp_inside_z[k-1] & ~itp_inside_z[k];
     end
   endgenerate
 
   // T is at least 8/7 sample, so c_7 is never inside the beat
-  assign itp_last[7] = itp_inside[6];
+  assign itp_last_s[7] = itp_inside_s[6];
+  assign itp_last_z[7] = itp_inside_z[6];
+
+  wire [7:1] itp_last = itp_start ? itp_last_z : itp_last_s;
+  wire [INST_W-1:0] itp_inst[0:6];
+
+  generate
+    for (k = 0; k < 7; k = k + 1) begin : g_inst
+      assign itp_inst[k] = itp_start ? itp_inst_z[k] : itp_inst_s[k];
+    end
+  endgenerate
 
   reg [OUS_CNT_W-1:0] itp_count;
   always @(*) begin
@@ -212,15 +280,22 @@ module ous_nco (
     end
   end
 
-  // Adjustment and carry in use
+  // Adjustment and carry in use, as the checker sees them
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [OUS_ADJ_W-1:0] itp_adj_use = itp_apply ? itp_loop_adj : {OUS_ADJ_W{1'b0}};
   wire [OUS_CARRY_W-1:0] itp_carry_use = itp_steer ? itp_carry : {OUS_CARRY_W{1'b0}};
-  wire [SUM_W-1:0] itp_adj_ext = {{ADJ_EXT_W{itp_adj_use[OUS_ADJ_W-1]}}, itp_adj_use};
-  wire [SUM_W-1:0] itp_carry_ext = {{CARRY_EXT_W{itp_carry_use[OUS_CARRY_W-1]}}, itp_carry_use};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // P + A + C in carry-save form for an active beat after the start, with A
+  // already zero unless the epoch matched. The hold flag is the only select.
+  wire [SUM_W-1:0] itp_adj_ext = {{ADJ_EXT_W{itp_loop_adj[OUS_ADJ_W-1]}}, itp_loop_adj};
+  wire [SUM_W-1:0] itp_carry_ext = {{CARRY_EXT_W{itp_carry[OUS_CARRY_W-1]}}, itp_carry};
   wire [SUM_W-1:0] itp_phase_ext = {{(SUM_W - OUS_PHASE_W) {1'b0}}, itp_phase};
+  wire [2*SUM_W-1:0] itp_base_all = csa(itp_phase_ext, itp_adj_ext, itp_carry_ext);
+  wire [2*SUM_W-1:0] itp_base_steer = csa(itp_phase_ext, {SUM_W{1'b0}}, itp_carry_ext);
+  wire [2*SUM_W-1:0] itp_base_cs = lad_hold ? itp_base_steer : itp_base_all;
 
   // Candidates V_j and W_j for every count j
-  wire [2*SUM_W-1:0] itp_base_cs = csa(itp_phase_ext, itp_adj_ext, itp_carry_ext);
   wire [2*SUM_W-1:0] itp_rk_cs[1:8];
   wire [SUM_W-1:0] itp_vsum[1:7];
   wire [SUM_W-1:0] itp_wsum[1:7];
@@ -231,7 +306,7 @@ module ous_nco (
           itp_base_cs[SUM_W-1:0],
           itp_base_cs[2*SUM_W-1:SUM_W],
           {
-            {(SUM_W - MULT_W) {1'b0}}, itp_mult[k]
+            {(SUM_W - MULT_W) {1'b0}}, itp_smult[k]
           }
       );
     end
@@ -242,42 +317,77 @@ module ous_nco (
       wire [2*SUM_W-1:0] itp_w_cs = csa(
           itp_rk_cs[k+1][SUM_W-1:0], itp_rk_cs[k+1][2*SUM_W-1:SUM_W], W_OFFSET
       );
-      assign itp_vsum[k] = itp_v_cs[SUM_W-1:0] + itp_v_cs[2*SUM_W-1:SUM_W];
-      assign itp_wsum[k] = itp_w_cs[SUM_W-1:0] + itp_w_cs[2*SUM_W-1:SUM_W];
+      assign itp_vsum[k] = add_split(itp_v_cs[SUM_W-1:0], itp_v_cs[2*SUM_W-1:SUM_W]);
+      assign itp_wsum[k] = add_split(itp_w_cs[SUM_W-1:0], itp_w_cs[2*SUM_W-1:SUM_W]);
     end
   endgenerate
 
-  // Select by n, then clamp
-  reg [SUM_W-1:0] itp_v;
-  reg [SUM_W-1:0] itp_w;
+  // Clamp outcome of every candidate. The candidates hold only on active
+  // beats after the start. Every other beat has A = C = 0 and c_n - 8 below
+  // the clamp, so its P_next is c_n - 8 from the instants of its own step
+  // and its C_next is 0.
+  wire itp_idle = ~itp_steer & ~itp_start;
+  wire [7:1] itp_last_run = itp_last_s & {7{itp_steer}};
+  wire [7:1] itp_pick_v;
+  wire [7:1] itp_pick_clamp;
+  wire [7:1] itp_pick_cv;
+  wire [7:1] itp_pick_cw;
+  wire [7:1] itp_pick_min;
+  wire [7:1] itp_pick_max;
+  wire [7:1] itp_pick_idle = itp_last_s & {7{itp_idle}};
+  wire [7:1] itp_pick_zone = itp_last_z & {7{itp_start}};
+
+  generate
+    for (k = 1; k < 8; k = k + 1) begin : g_outcome
+      wire [SUM_W-OUS_CARRY_W:0] v_top = itp_vsum[k][SUM_W-1:OUS_CARRY_W-1];
+      wire [SUM_W-OUS_CARRY_W:0] w_top = itp_wsum[k][SUM_W-1:OUS_CARRY_W-1];
+      wire v_neg = itp_vsum[k][SUM_W-1];
+      wire w_pos = ~itp_wsum[k][SUM_W-1];
+      wire v_ovf = ~(&v_top);
+      wire w_ovf = |w_top;
+
+      assign itp_pick_v[k] = itp_last_run[k] & ~v_neg & ~w_pos;
+      assign itp_pick_clamp[k] = itp_last_run[k] & ~v_neg & w_pos;
+      assign itp_pick_cv[k] = itp_last_run[k] & v_neg & ~v_ovf;
+      assign itp_pick_cw[k] = itp_last_run[k] & ~v_neg & w_pos & ~w_ovf;
+      assign itp_pick_min[k] = itp_last_run[k] & v_neg & v_ovf;
+      assign itp_pick_max[k] = itp_last_run[k] & ~v_neg & w_pos & w_ovf;
+    end
+  endgenerate
+
+  // Next phase and carry, selected by n and the clamp outcome at once.
+  // P_next is 0, U or V, and C_next is sat_26(V), sat_26(W) or 0.
+  wire [OUS_PHASE_W-1:0] itp_clamp = CLAMP_BASE - {{(OUS_PHASE_W - OUS_STEP_W) {1'b0}}, itp_step};
+  reg  [OUS_PHASE_W-1:0] itp_phase_next;
+  reg  [OUS_CARRY_W-1:0] itp_carry_next;
+
   always @(*) begin
-    itp_v = {SUM_W{1'b0}};
-    itp_w = {SUM_W{1'b0}};
+    itp_phase_next = {OUS_PHASE_W{|itp_pick_clamp}} & itp_clamp;
+    itp_carry_next = ({OUS_CARRY_W{|itp_pick_min}} & CARRY_MIN) |
+        ({OUS_CARRY_W{|itp_pick_max}} & CARRY_MAX);
     for (j = 1; j < 8; j = j + 1) begin
-      itp_v = itp_v | ({SUM_W{itp_last[j]}} & itp_vsum[j]);
-      itp_w = itp_w | ({SUM_W{itp_last[j]}} & itp_wsum[j]);
+      itp_phase_next = itp_phase_next |
+          ({OUS_PHASE_W{itp_pick_v[j]}} & itp_vsum[j][OUS_PHASE_W-1:0]) |
+          ({OUS_PHASE_W{itp_pick_idle[j]}} & itp_inst_s[j][OUS_PHASE_W-1:0]) |
+          ({OUS_PHASE_W{itp_pick_zone[j]}} & itp_inst_z[j][OUS_PHASE_W-1:0]);
+      itp_carry_next = itp_carry_next |
+          ({OUS_CARRY_W{itp_pick_cv[j]}} & itp_vsum[j][OUS_CARRY_W-1:0]) |
+          ({OUS_CARRY_W{itp_pick_cw[j]}} & itp_wsum[j][OUS_CARRY_W-1:0]);
     end
   end
 
-  wire itp_v_neg = itp_v[SUM_W-1];
-  wire itp_w_pos = ~itp_w[SUM_W-1];
-  wire [OUS_PHASE_W-1:0] itp_clamp = CLAMP_BASE - {{(OUS_PHASE_W - OUS_STEP_W) {1'b0}}, itp_step_use};
-  wire [SUM_W-1:0] itp_excess = itp_v_neg ? itp_v : itp_w;
-  wire itp_excess_ovf = ~(&itp_excess[SUM_W-1:OUS_CARRY_W-1]) & (|itp_excess[SUM_W-1:OUS_CARRY_W-1]);
-  wire [OUS_CARRY_W-1:0] itp_excess_sat = !itp_excess_ovf ? itp_excess[OUS_CARRY_W-1:0] :
-                                          itp_excess[SUM_W-1] ? CARRY_MIN : CARRY_MAX;
-
-  wire [OUS_PHASE_W-1:0] itp_phase_next = itp_v_neg ? {OUS_PHASE_W{1'b0}} :
-                                          itp_w_pos ? itp_clamp : itp_v[OUS_PHASE_W-1:0];
-  wire [OUS_CARRY_W-1:0] itp_carry_next = (itp_v_neg | itp_w_pos) ? itp_excess_sat :
-                                          {OUS_CARRY_W{1'b0}};
-
   // Step update
-  wire [STEP_SUM_W-1:0] itp_step_sum = {2'b00, itp_step} +
-                                       {{(STEP_SUM_W - OUS_DSTEP_W) {itp_loop_dstep[OUS_DSTEP_W-1]}},
+  wire [OUS_STEP_W-1:0] itp_step_sum = itp_step +
+                                       {{(OUS_STEP_W - OUS_DSTEP_W) {itp_loop_dstep[OUS_DSTEP_W-1]}},
                                         itp_loop_dstep};
-  wire itp_sum_low = $signed(itp_step_sum) < $signed({2'b00, OUS_STEP_MIN});
-  wire itp_sum_high = $signed(itp_step_sum) > $signed({2'b00, OUS_STEP_MAX});
+
+  // The clamp tests are the signs of S + dS - MIN and S + dS - MAX - 1, with
+  // the constants taken off dS on arrival, so no compare follows the add.
+  wire [SUM_W-1:0] itp_step_wide = {{(SUM_W - OUS_STEP_W) {1'b0}}, itp_step};
+  wire [SUM_W-1:0] itp_step_below = add_split(itp_step_wide, itp_loop_below);
+  wire [SUM_W-1:0] itp_step_above = add_split(itp_step_wide, itp_loop_above);
+  wire itp_sum_low = itp_step_below[SUM_W-1];
+  wire itp_sum_high = ~itp_step_above[SUM_W-1];
   wire [MULT_W-1:0] itp_dstep_x3 = {
     {(MULT_W - DSTEP_X_W) {itp_loop_dstep_x3[DSTEP_X_W-1]}}, itp_loop_dstep_x3
   };
@@ -314,7 +424,7 @@ module ous_nco (
       itp_step_x7 <= STEP_MAX_X7;
       itp_step_sat <= 1'b1;
     end else if (itp_apply) begin
-      itp_step <= itp_step_sum[OUS_STEP_W-1:0];
+      itp_step <= itp_step_sum;
       itp_step_x3 <= itp_step_x3 + itp_dstep_x3;
       itp_step_x5 <= itp_step_x5 + itp_dstep_x5;
       itp_step_x7 <= itp_step_x7 + itp_dstep_x7;

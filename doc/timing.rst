@@ -1,0 +1,73 @@
+Timing
+======
+
+``ous_1r`` meets its 3.0 ns clock at the ASAP7 slow corner after synthesis.
+The figures on this page come from one run of ``make synth`` on the
+full-size design with the constraints of ``syn/ous.sdc``, which leave a fifth
+of the cycle to the logic outside the ports and take 60 ps of clock
+uncertainty. The run leaves its reports in ``build/synth/ous_1r``. No
+endpoint has negative slack, and the worst one has 159 ps.
+
+===================== ===============================
+result                value
+===================== ===============================
+worst slack           +159 ps (timing error detector)
+total negative slack  0
+cells                 64,245 (9,447 registers)
+cell area             11,169 um^2
+===================== ===============================
+
+These are synthesis figures. The design has not been through place and
+route yet, so wire loads and buffering are estimates.
+
+Worst path of each unit
+-----------------------
+
+A path is listed under the unit that holds its end register. Names are
+relative to the unit's instance unless they start in another unit. Units
+outside the 20 worst endpoints of ``timing.rpt`` were read from the same
+netlist, with the report restricted to the registers of that unit.
+
+================ ===================================== ========================================= ==========
+unit             start                                 end                                       slack (ps)
+================ ===================================== ========================================= ==========
+``ous_ctl``      input ``apb_paddr[8]``                ``u_regs.ctl_rdata_q[28]``                999
+``ous_fe``       ``fe_gain_digits[1]``                 ``fe_data[28]``                           373
+``ous_fse``      ``fse_hist_s1[17]``                   ``g_lane[1].u_lane.fse_pair_s2[150]``     830
+``ous_lad``      ``g_stage[18].ctrl[0]``               ``g_stage[19].ctrl[0]``                   2801
+``ous_nco``      ``u_lad.g_stage[19].ctrl[4]`` (hold)  ``itp_phase[11]``                         214
+``ous_itp_bank`` ``g_lane[0].u_farrow.itp_pow3_s2[2]`` ``g_lane[0].u_farrow.itp_term_s3[24]``    533
+``ous_itp_seq``  ``u_nco.itp_sf_s1[2]``                ``itp_bidx_next[15]``                     1912
+``ous_tl``       ``u_ted.tl_tap_sum_s2[16]``           ``u_ted.tl_sum_s3[24]``                   159
+``ous_sm``       ``u_tl.tl_sf[3]``                     ``sm_close_s1``                           643
+``ous_pck``      input ``axis_tready``                 ``u_fifo.u_side_ram.g_flop.rd_data_q[7]`` 1358
+================ ===================================== ========================================= ==========
+
+The worst path of the timing detector is its final add of the tap
+products. In the front end it is the gain multiply, which starts from the
+Booth digits of the gain that are registered beside the gain accumulator.
+The interpolator bank is limited by the sum of the three Farrow products,
+because its last stage reduces ``683 T``, the rounding half and ``x`` in
+carry-save form before a single carry-select add.
+
+NCO recurrence
+--------------
+
+The NCO is the only place where a result must be ready for the next beat in
+one cycle. We compute the instants for both the zone step and ``S``, and the
+candidates ``V_j`` and ``W_j`` with carry-select adds, so the start, active
+and count decode only picks among finished sums at the end. The hold flag is
+the one select ahead of the adders, because an adjustment that fails the
+epoch test is already zeroed when it arrives.
+
+The timing loop around it has a budget of several cycles. An interpolator
+output reaches the NCO 5 cycles later, and the result for an NCO beat is
+used 9 cycles after it (``make test-top`` measures both).
+
+Margins from one build to the next
+----------------------------------
+
+A rebuild after an edit elsewhere in the design can move these slacks by
+about 100 ps, because synthesis recovers area wherever its own estimate
+shows spare time. The timing detector and the NCO recurrence have the least
+margin, so check them first after a change.
