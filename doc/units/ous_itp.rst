@@ -45,30 +45,30 @@ carry-save level, one carry-propagate add and a select, as follows.
   ``S``, ``3S``, ``5S`` and ``7S`` are registers that the step update writes
   together with ``S``, and the even multiples are shifts. The same four
   multiples of the clamped zone step are registered every cycle from
-  ``cfg_step``, and a start beat selects them instead.
-- The count needs only ``P + k T`` (seven adds in parallel, whose top bits
-  say whether the instant is inside the beat). The same sums give the lane
-  and mu of every instant.
-- ``P``, the adjustment ``A`` in use and ``C`` in use are reduced to carry-save
-  form once. Each candidate ``R_k = P + k T + A + C`` is then one more
-  carry-save level and one add. From them we form, for every possible count
-  ``j``, ``V_j = R_j - 8`` and ``W_j = R_(j+1) - 16 + 1/64``, with the
-  constants folded into the carry-save step. ``W_j`` equals ``V_j - U``
-  with the clamp ``U = 8 - T - 1/64``, because ``R_(j+1) = R_j + T``.
-- A one-hot select by ``n`` gives ``V`` and ``W``. The sign of ``V`` and the
-  sign of ``W`` settle the clamp, so ``P_next`` is 0, ``U`` or ``V``, and
-  ``C_next`` is ``sat_26(V)``, ``sat_26(W)`` or 0.
+  ``cfg_step``.
+- The instants ``P + k T`` are formed for both steps, so the start decode
+  only picks among finished sums. Their top bits give the count, and the
+  same sums give the lane and mu of every instant.
+- A loop result is checked against the epoch when it arrives, and ``A`` is
+  zeroed then if the check fails. Hold is the only select left in front of
+  the adders.
+- Each candidate ``R_k = P + k T + A + C`` is one carry-save level and one
+  carry-select add. From them we form, for every possible count ``j``,
+  ``V_j = R_j - 8`` and ``W_j = R_(j+1) - 16 + 1/64``, with the constants
+  folded into the carry-save step. ``W_j`` equals ``V_j - U`` with the clamp
+  ``U = 8 - T - 1/64``, because ``R_(j+1) = R_j + T``.
+- The count and the clamp result pick ``P_next`` and ``C_next`` in one step:
+  ``P_next`` is 0, ``U`` or ``V``, and ``C_next`` is ``sat_26(V)``,
+  ``sat_26(W)`` or 0. A start beat or an inactive beat takes
+  ``P_next = c_n - 8`` from its own instants, with ``C_next = 0``.
 
 The step update runs beside the recurrence. A loop result registers ``dS``
 together with ``3 dS``, ``5 dS`` and ``7 dS``, so the new multiples of ``S``
 are one add each. The clamp tests ``S + dS`` against the limits and, when it
 fires, loads the constant multiples of the limit.
 
-A synthesis estimate of ``ous_nco`` alone at the ASAP7 slow corner (RVT
-cells, inputs 80 ps after the clock) closes the loop in about 1.4 ns, so it
-sits well inside the 3.0 ns cycle. The whole unit (about 15,800 cells with
-one reader) also meets 3.0 ns when a fifth of the cycle is taken on either
-side of its ports. Neither run went through place and route.
+The worst NCO path in the full-size synthesis has 214 ps of slack at
+3.0 ns (``make synth``, see the timing page).
 
 Timing loop
 -----------
