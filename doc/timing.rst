@@ -24,9 +24,11 @@ Worst path of each unit
 -----------------------
 
 A path is listed under the unit that holds its end register. Names are
-relative to the unit's instance unless they start in another unit. Units
-outside the 20 worst endpoints of ``timing.rpt`` were read from the same
-netlist, with the report restricted to the registers of that unit.
+relative to the unit's instance unless they start in another unit. The
+figures come from the per-unit reports ``timing_<unit>.rpt`` that
+``make synth`` writes beside ``timing.rpt``. The look-ahead delay and the
+split of the interpolator into NCO, banks and index sequencer were read
+from the same netlist with the report restricted to their registers.
 
 ================ ===================================== ========================================= ==========
 unit             start                                 end                                       slack (ps)
