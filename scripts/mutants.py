@@ -52,9 +52,15 @@ def candidate_lines(path):
             if not body.strip() or SKIP.match(body):
                 continue
             for old, new in OPERATORS:
-                if old in body and not (old == "!" and "!=" in body):
-                    rows.append((number, body, old, new))
-                    break
+                if old not in body or (old == "!" and "!=" in body):
+                    continue
+                # A change inside a replication count only breaks the build
+                at = body.index(old)
+                opened = body.rfind("{(", 0, at)
+                if opened >= 0 and body.find(")", opened, at) < 0:
+                    continue
+                rows.append((number, body, old, new))
+                break
     return rows
 
 
