@@ -1,0 +1,290 @@
+"""Shared pieces of the model harness: zone design, sector lists and dumps."""
+
+import math
+import os
+import re
+
+import numpy as np
+from scipy import linalg
+
+LANES = 8
+FRAC_W = 22
+ONE = 1 << FRAC_W
+FSE_TAPS = 16
+TAP_MAX = 511
+TAP_MIN = -512
+TAP_SCALE = 256.0
+FE_SCALE = 4.0
+PHASE_GUARD = 1 << 16
+STEP_MIN = 0x492493
+# The include file's 24'h3C0000 reads as 0.9375 sample in 2.22, below STEP_MIN,
+# so we take the 3.75 samples per baud it evidently stands for
+STEP_MAX = 0xF00000
+
+ADC_RATE_GHZ = 8.0 / 3.0
+SYNC_PATTERN = 0x5A3CF00D
+
+# The TED gain and the loop gains below are set for these loop bandwidths
+# (the fraction of a phase error removed per NCO beat in each gear).
+GEAR_ALPHA = (1.0 / 8, 1.0 / 8, 1.0 / 16)
+INTEGRAL_RATIO = 1.0 / 8
+
+
+class ParseError(Exception):
+    pass
+
+
+def lorentz(t, pw50):
+    return 1.0 / (1.0 + (2.0 * t / pw50) ** 2)
+
+
+def bit_response(t, period, pw50):
+    return 0.5 * (lorentz(t, pw50) - lorentz(t - period, pw50))
+
+
+def bit_response_slope(t, period, pw50):
+    step = 1e-4
+    return (bit_response(t + step, period, pw50) - bit_response(t - step, period, pw50)) / (2 * step)
+
+
+def noise_variance(peak, snr_db, spb):
+    """Per-sample noise variance at the ADC for the peak SNR in fb/2."""
+    return peak * peak / 10.0 ** (snr_db / 10.0) * spb
+
+
+def design_equalizer(osr, pw50_t, peak, snr_db, delays=None):
+    """MMSE 16-tap FSE and 3-tap target with a DC null and g0 as reference.
+
+    The FSE is treated as a continuous filter on the readback, so the design
+    holds at every sampling phase. Returns the delay (samples), the target
+    and the taps, both scaled so that the largest tap is 500/256.
+    """
+    period = osr
+    pw50 = pw50_t * osr
+    sigma2 = noise_variance(peak, snr_db, osr)
+    bits = np.arange(-400, 400)
+    taps = np.arange(FSE_TAPS)
+    constraint = np.array([[1.0, 0.0, 0.0], [1.0, 1.0, 1.0]])
+    rhs = np.array([1.0, 0.0])
+    if delays is None:
+        delays = np.arange(2.0, 14.0, 0.125)
+    best = None
+    for delay in delays:
+        resp = FE_SCALE * peak * bit_response(delay - taps[:, None] + bits[None, :] * period, period, pw50)
+        corr = resp @ resp.T + FE_SCALE**2 * (sigma2 + 1.0 / 12.0) * np.eye(FSE_TAPS)
+        cross = np.stack([FE_SCALE * peak * bit_response(delay - taps + i * period, period, pw50) for i in range(3)], 1)
+        error = np.eye(3) - cross.T @ linalg.solve(corr, cross, assume_a="pos")
+        inv = np.linalg.inv(error)
+        target = inv @ constraint.T @ np.linalg.solve(constraint @ inv @ constraint.T, rhs)
+        mse = target @ error @ target / (target @ target)
+        if best is None or mse < best[0]:
+            best = (mse, delay, target, linalg.solve(corr, cross @ target, assume_a="pos"))
+    _, delay, target, coef = best
+    scale = 500.0 / TAP_SCALE / np.abs(coef).max()
+    return delay, target * scale, coef * scale
+
+
+def ted_gain(osr, pw50_t, peak, delay, target, coef, preamble=False):
+    """Mean Mueller-Muller output per baud per sample of late timing.
+
+    Random data by default; with preamble set, the 2T pattern, whose gain
+    is about 2.5 times larger.
+    """
+    period = osr
+    pw50 = pw50_t * osr
+    taps = np.arange(FSE_TAPS)
+
+    def slope(lag):
+        return FE_SCALE * peak * np.sum(coef * bit_response_slope(delay - taps + lag * period, period, pw50))
+
+    if not preamble:
+        return sum(target[i] * (slope(1 + i) - slope(i - 1)) for i in range(3))
+    lags = np.arange(-200, 201)
+    slopes = np.array([slope(lag) for lag in lags])
+    total = 0.0
+    for k in range(4):
+        levels = np.where(((k - lags) % 4) < 2, 1.0, -1.0)
+        now = np.sum(levels * slopes)
+        before = np.sum(np.where(((k - 1 - lags) % 4) < 2, 1.0, -1.0) * slopes)
+
+        def ideal(j):
+            return sum(target[i] * (1.0 if ((j - i) % 4) < 2 else -1.0) for i in range(3))
+
+        total += now * ideal(k - 1) - before * ideal(k)
+    return total / 4.0
+
+
+def signed_field(value, width):
+    return int(value) & ((1 << width) - 1)
+
+
+def loop_shifts(gains, spb):
+    """kp and ki shifts per gear for the bandwidths of GEAR_ALPHA."""
+    bauds = LANES / spb
+    shifts = []
+    for alpha, gain in zip(GEAR_ALPHA, gains):
+        base = abs(gain) * bauds / 64.0
+        kp = int(round(math.log2(base / alpha) - 6))
+        beta = alpha * alpha * INTEGRAL_RATIO
+        ki = int(round(math.log2(base * bauds / beta) - 16))
+        shifts.append((min(max(kp, 0), 31), min(max(ki, 0), 31)))
+    return shifts
+
+
+def acq_reference(target):
+    """45 degrees plus arg G(e^-j pi/2), modulo 90, in 2^-16 of a quarter turn."""
+    response = sum(target[i] * np.exp(-1j * np.pi / 2 * i) for i in range(3))
+    degrees = (45.0 + math.degrees(math.atan2(response.imag, response.real))) % 90.0
+    return int(round(degrees / 90.0 * 65536)) & 0xFFFF
+
+
+def make_zone(osr_milli, pw50_centi, peak, snr_db, handoff, gears, step_ratio=1.0):
+    """The 32 zone words of one sector and the design facts the model needs."""
+    osr = osr_milli / 1000.0
+    delay, target, coef = design_equalizer(osr, pw50_centi / 100.0, peak, snr_db)
+    tap_codes = np.clip(np.round(coef * TAP_SCALE), TAP_MIN, TAP_MAX).astype(int)
+    target_codes = np.clip(np.round(target), -512, 511).astype(int)
+    gain = ted_gain(osr, pw50_centi / 100.0, peak, delay, target_codes, tap_codes / TAP_SCALE)
+    gain_preamble = ted_gain(osr, pw50_centi / 100.0, peak, delay, target_codes, tap_codes / TAP_SCALE, True)
+    shifts = loop_shifts((gain_preamble, gain_preamble, gain), osr)
+    step = int(round(osr * step_ratio * ONE))
+    words = [0] * 32
+    words[0] = step
+    words[1] = min(int(round((1 << 24) / osr)), (1 << 24) - 1)
+    gref = int(round(FE_SCALE * peak * 0.6)) & 0xFF
+    words[2] = gref | (4 << 8) | (8 << 12) | (1 << 16)
+    words[3] = 0x100
+    for i in range(8):
+        words[4 + i] = signed_field(tap_codes[2 * i], 10) | (signed_field(tap_codes[2 * i + 1], 10) << 16)
+    words[12] = int(np.argmax(np.abs(tap_codes)))
+    words[13] = signed_field(target_codes[0], 10) | (signed_field(target_codes[1], 10) << 10) | (signed_field(target_codes[2], 10) << 20)
+    loop = 0
+    for gear, (kp, ki) in enumerate(shifts):
+        loop |= (kp | (ki << 5)) << (10 * gear)
+    words[14] = loop
+    words[15] = (gears[0] & 0xFFFF) | ((gears[1] & 0xFFFF) << 16)
+    words[16] = (handoff & 0xFFFF) | (1 << 16)
+    words[17] = 8 | (96 << 8) | (2 << 16) | (3 << 18)
+    words[18] = 120 | (64 << 16)
+    words[19] = acq_reference(target_codes)
+    design = {
+        "delay": float(delay),
+        "target": target_codes,
+        "taps": tap_codes,
+        "ted_gain": float(gain),
+        "shifts": shifts,
+    }
+    return words, design
+
+
+def zone_fields(words):
+    """Decode the zone words the models use."""
+
+    def signed(value, width):
+        value &= (1 << width) - 1
+        return value - (1 << width) if value >> (width - 1) else value
+
+    taps = []
+    for i in range(8):
+        taps.append(signed(words[4 + i], 10))
+        taps.append(signed(words[4 + i] >> 16, 10))
+    target = [signed(words[13] >> (10 * i), 10) for i in range(3)]
+    shifts = [((words[14] >> (10 * g)) & 31, (words[14] >> (10 * g + 5)) & 31) for g in range(3)]
+    return {
+        "step": words[0] & 0xFFFFFF,
+        "taps": np.array(taps, dtype=np.int64),
+        "target": np.array(target, dtype=np.int64),
+        "shifts": shifts,
+        "gear1": words[15] & 0xFFFF,
+        "gear2": (words[15] >> 16) & 0xFFFF,
+        "handoff": words[16] & 0xFFFF,
+        "bypass": (words[16] >> 16) & 1,
+    }
+
+
+# Sector list, read by the benches
+
+SECTOR_FIELDS = (
+    "id", "seed", "osr_milli", "pw50_centi", "freq_ppm", "clock_ppm", "snr_centidb",
+    "jitter_permille", "speed_ppm", "preamble_bits", "data_bits", "sync", "peak_centi",
+    "asperity", "dropout", "lead", "delay_micro",
+)
+
+
+def sector_line(sector, words):
+    values = [sector[name] for name in SECTOR_FIELDS]
+    head = "sector " + " ".join("%08x" % v if name == "sync" else str(v) for name, v in zip(SECTOR_FIELDS, values))
+    lines = [head]
+    for half in range(2):
+        lines.append("zone " + " ".join("%08x" % w for w in words[16 * half:16 * half + 16]))
+    return "\n".join(lines) + "\n"
+
+
+# Dumps
+
+_HEX48 = re.compile(r"^[0-9a-fA-F]{12}$")
+
+
+def _adc_lanes(text):
+    if not _HEX48.match(text):
+        raise ParseError("bad ADC beat %r" % text)
+    value = int(text, 16)
+    lanes = []
+    for i in range(LANES):
+        code = (value >> (6 * i)) & 63
+        lanes.append(code - 64 if code & 32 else code)
+    return lanes
+
+
+def read_dump(path):
+    """Parse one sector dump. Any line that is not understood is an error."""
+    sector = {"param": {}, "zone": [0] * 32, "bits": [], "instants": [], "adc": {}, "out": [], "reg": {}, "done": False}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            tag = fields[0]
+            try:
+                if tag == "sector" and len(fields) == 2:
+                    sector["id"] = int(fields[1])
+                elif tag == "param" and len(fields) == 3:
+                    text = fields[2]
+                    sector["param"][fields[1]] = float(text) if "." in text else int(text)
+                elif tag == "zone" and len(fields) == 3:
+                    sector["zone"][int(fields[1])] = int(fields[2], 16)
+                elif tag == "bit" and len(fields) == 4:
+                    if int(fields[1]) != len(sector["bits"]):
+                        raise ParseError("bits out of order")
+                    sector["bits"].append(int(fields[2]))
+                    sector["instants"].append(float(fields[3]))
+                elif tag == "adc" and len(fields) == 3:
+                    sector["adc"][int(fields[1])] = _adc_lanes(fields[2])
+                elif tag == "out" and len(fields) == 5:
+                    sector["out"].append((int(fields[1], 16), int(fields[2], 16), int(fields[3], 16), int(fields[4])))
+                elif tag == "reg" and len(fields) == 3:
+                    sector["reg"][fields[1]] = int(fields[2], 16)
+                elif tag == "done" and len(fields) == 1:
+                    sector["done"] = True
+                else:
+                    raise ParseError("unknown line")
+            except (ValueError, IndexError, ParseError) as error:
+                raise ParseError("%s:%d: %s: %r" % (path, number, error, line.strip())) from None
+    if not sector["done"]:
+        raise ParseError("%s: dump ends early" % path)
+    if not sector["adc"]:
+        raise ParseError("%s: no ADC beats" % path)
+    beats = sorted(sector["adc"])
+    if beats != list(range(beats[0], beats[0] + len(beats))):
+        raise ParseError("%s: ADC beats not contiguous" % path)
+    sector["adc_first"] = beats[0]
+    sector["samples"] = np.array([c for b in beats for c in sector["adc"][b]], dtype=np.int64)
+    sector["bits"] = np.array(sector["bits"], dtype=np.int64)
+    sector["instants"] = np.array(sector["instants"])
+    sector["fields"] = zone_fields(sector["zone"])
+    return sector
+
+
+def dump_files(folder):
+    names = [n for n in os.listdir(folder) if n.startswith("sector_") and n.endswith(".txt")]
+    return [os.path.join(folder, n) for n in sorted(names, key=lambda n: int(n[7:-4]))]

@@ -1,0 +1,203 @@
+"""Bit-true copy of the datapath formats, with the widths as parameters."""
+
+import numpy as np
+
+import ous_common as oc
+
+DEFAULT_WIDTHS = {
+    "fe": 8,
+    "tap_frac": 9,
+    "fse": 10,
+    "fse_shift": 8,
+    "mu": 6,
+    "itp": 10,
+    "stream": 8,
+    "ted": 16,
+    "ted_shift": 6,
+    "frac": 22,
+}
+
+
+def sat(value, width):
+    high = (1 << (width - 1)) - 1
+    low = -(1 << (width - 1))
+    return np.minimum(np.maximum(value, low), high)
+
+
+def round_shift(value, shift):
+    if shift <= 0:
+        return value << (-shift)
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def front_end(samples, widths):
+    """Unit gain, no offset: v = sat(round_10(16 c * 256)), scaled to the FE width."""
+    u = 16 * np.asarray(samples, dtype=np.int64)
+    product = u * 256
+    return sat(round_shift(product, 10 - (widths["fe"] - 8)), widths["fe"])
+
+
+def equalizer(front, taps, widths):
+    """y_n = sat(round(sum h_m v_(n-m))) with the taps requantized to tap_frac bits."""
+    shift = widths["tap_frac"] - 9
+    if shift >= 0:
+        coef = np.asarray(taps, dtype=np.int64) << shift
+    else:
+        coef = round_shift(np.asarray(taps, dtype=np.int64), -shift)
+    acc = np.convolve(front, coef)[: len(front)]
+    total_shift = widths["fse_shift"] + shift + (widths["fe"] - 8) - (widths["fse"] - 10)
+    return sat(round_shift(acc, total_shift), widths["fse"])
+
+
+def farrow(window, mu_code, widths):
+    """Cubic Lagrange in Farrow form on x_(i-1) .. x_(i+2)."""
+    xm, x0, x1, x2 = (int(v) for v in window)
+    c1 = -2 * xm - 3 * x0 + 6 * x1 - x2
+    c2 = 3 * xm - 6 * x0 + 3 * x1
+    c3 = -xm + 3 * x0 - 3 * x1 + x2
+    mu_bits = widths["mu"]
+    k = mu_code << (10 - mu_bits) if mu_bits <= 10 else mu_code >> (mu_bits - 10)
+    # k is mu in 1/1024; the specified 6-bit terms are the same values scaled
+    m1 = k
+    m2 = (k * k) >> 10
+    m3 = (k * k * k) >> 20
+    total = c1 * m1 + c2 * m2 + c3 * m3
+    scale = widths["itp"] - widths["fse"]
+    value = round_shift((x0 << 22) + total * 683, 22 - scale)
+    return int(sat(value, widths["itp"]))
+
+
+class FixedLoop:
+    """One sector through NCO, Farrow, slicer, detector and loop filter.
+
+    This covers bypass mode with the front-end loops off and unit gain, as
+    the target bench programs it.
+    """
+
+    def __init__(self, sector, widths=None, start_phase=0):
+        self.widths = dict(DEFAULT_WIDTHS)
+        if widths:
+            self.widths.update(widths)
+        self.sector = sector
+        self.fields = sector["fields"]
+        self.start_phase = start_phase
+
+    def run(self, equalized=None, first_beat=0, last_beat=None, ideal_times=None):
+        w = self.widths
+        fields = self.fields
+        sector = self.sector
+        frac = w["frac"]
+        one = 1 << frac
+        eight = 8 * one
+        guard = one >> 6
+        step_min = (oc.STEP_MIN * one) >> oc.FRAC_W
+        step_max = (oc.STEP_MAX * one) >> oc.FRAC_W
+        if equalized is None:
+            equalized = equalizer(front_end(sector["samples"], w), fields["taps"], w)
+        origin = 8 * sector["adc_first"]
+        if last_beat is None:
+            last_beat = sector["adc_first"] + len(sector["samples"]) // 8 - 2
+        step_zone = (fields["step"] * one) >> oc.FRAC_W
+        if w["itp"] != 10:
+            raise ValueError("the loop model runs at the 10-bit interpolator output only")
+        g0, g1, g2 = (int(v) for v in fields["target"])
+        ted_shift = w["ted_shift"]
+
+        phase = self.start_phase
+        carry = 0
+        step = step_zone
+        baud = 0
+        tracking = False
+        pending = {}
+        prev_a = [-1, -1]
+        prev_z = None
+        prev_d = None
+
+        times = []
+        samples = []
+        decisions = []
+        stream = []
+        for beat in range(first_beat, last_beat):
+            use = step_zone if beat == first_beat else step
+            count = 0
+            instants = []
+            while count < 8 and phase + count * use < eight:
+                instants.append(phase + count * use)
+                count += 1
+            if not tracking and baud >= fields["handoff"]:
+                tracking = True
+            beat_tracking = tracking
+            first_baud = baud
+            total = 0
+            for c in instants:
+                lane = c >> frac
+                mu_code = (c >> (frac - w["mu"])) & ((1 << w["mu"]) - 1)
+                base = 8 * beat + lane - origin
+                z = farrow(equalized[base - 1: base + 3], mu_code, w)
+                th = g1 * prev_a[0] + g2 * prev_a[1]
+                a = 1 if z - th >= 0 else -1
+                d = g0 * a + g1 * prev_a[0] + g2 * prev_a[1]
+                if prev_z is not None:
+                    total += z * prev_d - prev_z * d
+                prev_z, prev_d = z, d
+                prev_a = [a, prev_a[0]]
+                times.append(8 * beat + c / one)
+                samples.append(z)
+                decisions.append(1 if a > 0 else 0)
+                stream.append(stream_sample(z, w))
+                baud += 1
+
+            # Loop filter, result used nine beats later
+            ted_sum = int(sat(total >> ted_shift, w["ted"]))
+            gear = 0 if first_baud < fields["gear1"] else (1 if first_baud < fields["gear2"] else 2)
+            kp, ki = fields["shifts"][gear]
+            adjust = int(sat((ted_sum << (frac - 6)) >> kp, frac + 4))
+            delta = int(sat((ted_sum << (frac - 16)) >> ki if frac >= 16 else ted_sum >> (16 - frac + ki), 16))
+            pending[beat + 9] = (adjust, delta) if beat_tracking else (0, 0)
+
+            adjust, delta = pending.pop(beat, (0, 0))
+            excess = instants[-1] + use - eight
+            limit = eight - use - guard
+            value = excess + adjust + (0 if beat == first_beat else carry)
+            phase = min(max(value, 0), limit)
+            carry = int(sat(value - phase, frac + 4))
+            step = min(max(use + delta, step_min), step_max)
+
+        return {
+            "times": np.array(times),
+            "samples": np.array(samples, dtype=np.int64),
+            "bits": np.array(decisions, dtype=np.int64),
+            "stream": np.array(stream, dtype=np.int64),
+        }
+
+
+def stream_sample(z, w):
+    """sat(round(z / 4)) at the nominal widths; other widths keep the scale."""
+    shift = 2 + (w["itp"] - 10) - (w["stream"] - 8)
+    return int(sat(round_shift(z, shift), w["stream"]))
+
+
+def stream_to_z(stream, w):
+    """Stream samples back in units of the nominal 10-bit interpolator output."""
+    return np.asarray(stream, dtype=float) * 2.0 ** (10 - w["stream"])
+
+
+def ideal_path(sector, delay, widths=None):
+    """Fixed-point datapath sampled at the true instants, for the word-length study."""
+    w = dict(DEFAULT_WIDTHS)
+    if widths:
+        w.update(widths)
+    equalized = equalizer(front_end(sector["samples"], w), sector["fields"]["taps"], w)
+    param = sector["param"]
+    origin = 8 * sector["adc_first"]
+    times = sector["instants"] - 8.0 * param["start_beat"] + delay - origin
+    scale = 1 << w["mu"]
+    out = []
+    for t in times:
+        base = int(np.floor(t))
+        mu_code = int(np.floor((t - base) * scale))
+        if base < 1 or base + 3 > len(equalized):
+            out.append(0)
+            continue
+        out.append(stream_sample(farrow(equalized[base - 1: base + 3], mu_code, w), w))
+    return stream_to_z(out, w)

@@ -1,0 +1,112 @@
+"""Figures of one sector's baud stream against the floating-point model."""
+
+import numpy as np
+
+import ous_float as of
+
+ALIGN_WINDOW = 256
+TIMING_WINDOW = 16
+
+
+def _agreement(decisions, bits, offset, start, stop):
+    """Fraction of bauds start..stop-1 whose decision matches bit k - offset."""
+    index = np.arange(start, stop) - offset
+    good = (index >= 0) & (index < len(bits))
+    if not np.any(good):
+        return 0.0
+    return float(np.mean(decisions[start:stop][good] == bits[index[good]]))
+
+
+def coarse_offset(decisions, bits, first_bit):
+    """Baud index minus bit index over the data, by correlation."""
+    levels = 2.0 * decisions - 1.0
+    pattern = 2.0 * bits[first_bit:] - 1.0
+    size = 1
+    while size < len(levels) + len(pattern):
+        size *= 2
+    corr = np.fft.irfft(np.fft.rfft(levels, size) * np.conj(np.fft.rfft(pattern, size)), size)
+    lag = int(np.argmax(corr[: len(levels)]))
+    return lag - first_bit
+
+
+def track_alignment(decisions, bits, first_bit, offset):
+    """Offsets per window of ALIGN_WINDOW bauds from the first data baud on.
+
+    Each window takes the best of offset-2 .. offset+2 around the previous
+    window's, so a slip shows as a change of one.
+    """
+    offsets = []
+    start = first_bit + offset
+    while start + ALIGN_WINDOW <= len(decisions):
+        scores = [(_agreement(decisions, bits, o, start, start + ALIGN_WINDOW), o) for o in range(offset - 2, offset + 3)]
+        score, offset = max(scores)
+        offsets.append((start, offset, score))
+        start += ALIGN_WINDOW
+    return offsets
+
+
+class Measurement:
+    """Matches a baud stream to the model and derives the target figures.
+
+    The stream has no instants, so bauds are paired with bits through the
+    decisions and the timing error is read from the sample values.
+    """
+
+    def __init__(self, model, samples, decisions):
+        self.model = model
+        self.samples = np.asarray(samples, dtype=float)
+        self.decisions = np.asarray(decisions, dtype=np.int64)
+        bits = model.sector["bits"]
+        first = model.sync_last + 1
+        self.ok = len(self.decisions) > first
+        if not self.ok:
+            return
+        self.offset = coarse_offset(self.decisions, bits, first)
+        self.windows = track_alignment(self.decisions, bits, first, self.offset)
+        self.ok = len(self.windows) > 0
+        if not self.ok:
+            return
+        self.slips = sum(1 for a, b in zip(self.windows, self.windows[1:]) if a[1] != b[1])
+        self.worst_agreement = min(w[2] for w in self.windows)
+
+        # Data bauds paired with bits under the window offsets
+        pairs = []
+        for start, offset, _ in self.windows:
+            for k in range(start, start + ALIGN_WINDOW):
+                j = k - offset
+                if first <= j < len(bits):
+                    pairs.append((k, j))
+        self.pairs = np.array(pairs, dtype=np.int64)
+
+    def output_snr(self):
+        k, j = self.pairs[:, 0], self.pairs[:, 1]
+        return of.snr_db(self.samples[k], self.model.desired[j])
+
+    def timing_errors(self, iterations=3):
+        """Least-squares timing error in T of every TIMING_WINDOW data bauds.
+
+        Each pass evaluates the model at the instants found so far, so the
+        slope's curvature does not bias large errors toward zero.
+        """
+        k, j = self.pairs[:, 0], self.pairs[:, 1]
+        count = len(k) // TIMING_WINDOW
+        if count == 0:
+            return np.array([])
+        k = k[: count * TIMING_WINDOW]
+        j = j[: count * TIMING_WINDOW]
+        local = self.model.ideal_time[j] - self.model.origin
+        shift = np.zeros(count)
+        for _ in range(iterations):
+            times = local + np.repeat(shift, TIMING_WINDOW)
+            value = of.interpolate(self.model.equalized, times)
+            slope = of.interpolate(self.model.equalized, times, derivative=True)
+            diff = (self.samples[k] - value).reshape(count, TIMING_WINDOW)
+            slope = slope.reshape(count, TIMING_WINDOW)
+            energy = np.sum(slope**2, axis=1)
+            step = np.where(energy > 0, np.sum(slope * diff, axis=1) / np.maximum(energy, 1e-12), 0.0)
+            shift = shift + np.clip(step, -0.25 * self.model.spb, 0.25 * self.model.spb)
+        return shift / self.model.spb
+
+    def sync_index(self):
+        """Expected baud index of the mark's last bit, from the first window."""
+        return self.model.sync_last + self.windows[0][1]

@@ -1,0 +1,145 @@
+#!/usr/bin/env python3
+"""Writes a seeded sector list and the equalizer delays the model needs."""
+
+import argparse
+import json
+import sys
+from concurrent.futures import ProcessPoolExecutor
+
+import numpy as np
+
+import ous_common as oc
+
+PEAK_LSB = 16.0
+SNR_DB = 16.0
+JITTER_PERMILLE = 20
+SPEED_PPM = 500
+PREAMBLE_BITS = 256
+DATA_BITS = 4096
+HANDOFF = 16
+
+# Residual frequency error left to tracking in bypass mode, standing in for
+# the acquisition estimate
+RESIDUAL_PPM = 100
+
+OSR_SET = (1250, 2000, 3330)
+
+
+def gears(preamble):
+    return (preamble * 3 // 4, preamble + 64)
+
+
+def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, lead, snr=None, speed=None):
+    snr = SNR_DB if snr is None else snr
+    speed = SPEED_PPM if speed is None else speed
+    words, design = oc.make_zone(osr, pw50, PEAK_LSB, snr, HANDOFF, gears(PREAMBLE_BITS), step_ratio)
+    sector = {
+        "id": sid,
+        "seed": seed,
+        "osr_milli": osr,
+        "pw50_centi": pw50,
+        "freq_ppm": freq,
+        "clock_ppm": clock,
+        "snr_centidb": int(round(snr * 100)),
+        "jitter_permille": JITTER_PERMILLE,
+        "speed_ppm": speed,
+        "preamble_bits": PREAMBLE_BITS,
+        "data_bits": DATA_BITS,
+        "sync": oc.SYNC_PATTERN,
+        "peak_centi": int(round(PEAK_LSB * 100)),
+        "asperity": 0,
+        "dropout": 0,
+        "lead": lead,
+        "delay_micro": int(round(design["delay"] * 1e6)),
+    }
+    info = {
+        "delay": design["delay"],
+        "step_ratio": step_ratio,
+        "shifts": design["shifts"],
+        "seed": seed,
+    }
+    return sector, words, info
+
+
+def _record(arguments):
+    return sector_record(*arguments)
+
+
+def target_set(count, seed, reduced, jobs=1):
+    """Random sectors; the reduced set cycles the three OSR corners."""
+    rng = np.random.default_rng(seed)
+    calls = []
+    for sid in range(count):
+        if reduced:
+            osr = OSR_SET[sid % len(OSR_SET)]
+        else:
+            osr = int(rng.integers(1250, 3331))
+        pw50 = int(rng.integers(160, 261))
+        freq = int(rng.integers(-2500, 2501))
+        clock = int(rng.integers(-500, 501))
+        residual = rng.uniform(-RESIDUAL_PPM, RESIDUAL_PPM) * 1e-6
+        lead = int(rng.integers(32, 64))
+        step_ratio = (1.0 + residual) / (1.0 + freq * 1e-6)
+        calls.append((sid, seed * 100000 + sid, osr, pw50, freq, clock, step_ratio, lead))
+    if jobs > 1:
+        with ProcessPoolExecutor(jobs) as pool:
+            return list(pool.map(_record, calls, chunksize=16))
+    return [_record(call) for call in calls]
+
+
+def ppm_set(per_point, seed):
+    """Clock offset sweep at a nominal zone step, no written frequency offset."""
+    rng = np.random.default_rng(seed)
+    records = []
+    sid = 0
+    for osr in OSR_SET:
+        for ppm in range(0, 501, 100):
+            for _ in range(per_point):
+                pw50 = int(rng.integers(160, 261))
+                lead = int(rng.integers(32, 64))
+                records.append(sector_record(sid, seed * 100000 + sid, osr, pw50, 0, ppm, 1.0, lead, speed=0))
+                sid += 1
+    return records
+
+
+def write(records, list_path, design_path, chunks=1):
+    """One list file, or chunks of it named LIST_0, LIST_1 and so on."""
+    chunks = max(1, min(chunks, len(records)))
+    stem = list_path[:-4] if list_path.endswith(".txt") else list_path
+    for part in range(chunks):
+        path = list_path if chunks == 1 else "%s_%d.txt" % (stem, part)
+        with open(path, "w") as handle:
+            handle.write("# id seed osr pw50 freq clock snr jitter speed preamble data sync peak asperity dropout lead delay\n")
+            for sector, words, _ in records[part::chunks]:
+                handle.write(oc.sector_line(sector, words))
+    with open(design_path, "w") as handle:
+        json.dump({str(s["id"]): info for s, _, info in records}, handle, indent=1)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("kind", choices=("targets", "reduced", "ppm"))
+    parser.add_argument("--count", type=int, default=12)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--designs", required=True)
+    parser.add_argument("--chunks", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--only", type=int, help="keep this sector alone, for a replay")
+    args = parser.parse_args()
+    if args.kind == "ppm":
+        records = ppm_set(args.count, args.seed)
+    else:
+        records = target_set(args.count, args.seed, args.kind == "reduced", args.jobs)
+    if args.only is not None:
+        records = [r for r in records if r[0]["id"] == args.only]
+        if not records:
+            print("error: no sector %d in this set" % args.only)
+            return 1
+    write(records, args.list, args.designs, args.chunks)
+    print("%d sectors written to %s" % (len(records), args.list))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

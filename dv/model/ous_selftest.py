@@ -1,0 +1,200 @@
+#!/usr/bin/env python3
+"""Checks of the channel, the model and the measurement on channel-only dumps."""
+
+import argparse
+import copy
+import json
+import os
+import sys
+import tempfile
+
+import numpy as np
+
+import ous_common as oc
+import ous_fixed as ox
+import ous_float as of
+import ous_measure as om
+import ous_sectors as osec
+
+CLEAN = (0, 1, 2)
+
+# Far above the 8 dB or so of the 16 dB channel, so the model's own floor
+# never sets a figure
+CLEAN_SNR_MIN = 20.0
+
+# The cubic interpolator's own error reads as up to about 0.02 T at OSR 1.25
+FLOOR_MAX = 0.02
+NOISY = (3, 4, 5)
+
+
+def selftest_records():
+    """Clean and noisy sectors at the three OSR corners, no offsets."""
+    records = []
+    for index, osr in enumerate(osec.OSR_SET):
+        records.append(osec.sector_record(index, 7000 + index, osr, 200, 0, 0, 1.0, 40, snr=99.99, speed=0))
+        records[-1][0]["jitter_permille"] = 0
+    for index, osr in enumerate(osec.OSR_SET):
+        sid = len(osec.OSR_SET) + index
+        records.append(osec.sector_record(sid, 7000 + sid, osr, 200, 0, 0, 1.0, 40, snr=16.0, speed=0))
+        records[-1][0]["jitter_permille"] = 0
+    return records
+
+
+def readback(sector, times):
+    """Noiseless Lorentzian readback in ADC LSB, written from the channel definition."""
+    param = sector["param"]
+    pw50 = param["spb"] * param["pw50_centi"] / 100.0
+    levels = 2 * sector["bits"] - 1
+    previous = np.concatenate(([param["idle_level"]], levels[:-1]))
+    amplitude = 0.5 * (levels - previous)
+    edges = amplitude != 0
+    trans = sector["instants"][edges]
+    amp = amplitude[edges]
+    peak = osec.PEAK_LSB
+    out = np.zeros(len(times))
+    for start in range(0, len(times), 512):
+        chunk = times[start:start + 512]
+        out[start:start + 512] = peak * np.sum(amp[None, :] * oc.lorentz(chunk[:, None] - trans[None, :], pw50), axis=1)
+    return out
+
+
+class Checks:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+
+    def check(self, name, ok, detail):
+        print("%s  %s: %s" % ("PASS" if ok else "FAIL", name, detail))
+        if ok:
+            self.passed += 1
+        else:
+            self.failed += 1
+
+
+def run(dumps, designs, checks):
+    sectors = {}
+    for path in oc.dump_files(dumps):
+        sector = oc.read_dump(path)
+        sectors[sector["id"]] = sector
+    checks.check("dumps", sorted(sectors) == list(range(6)), "sectors %s" % sorted(sectors))
+    if sorted(sectors) != list(range(6)):
+        return
+
+    # Clean ADC codes against an independent Lorentzian sum
+    for sid in CLEAN:
+        sector = sectors[sid]
+        start = 8 * sector["param"]["start_beat"]
+        times = start + 8.0 * sector["adc_first"] + np.arange(len(sector["samples"]))
+        expected = np.clip(np.floor(readback(sector, times) + 0.5), -32, 31)
+        worst = int(np.max(np.abs(expected - sector["samples"])))
+        checks.check("clean readback, sector %d" % sid, worst <= 1, "largest code difference %d LSB" % worst)
+
+    # Noise power against the peak SNR definition
+    for sid in NOISY:
+        sector = sectors[sid]
+        start = 8 * sector["param"]["start_beat"]
+        times = start + 8.0 * sector["adc_first"] + np.arange(len(sector["samples"]))
+        clean = readback(sector, times)
+        inside = np.abs(clean) < 10
+        noise = sector["samples"][inside] - clean[inside]
+        expected = oc.noise_variance(osec.PEAK_LSB, 16.0, sector["param"]["spb"]) + 1.0 / 12.0
+        ratio = np.var(noise) / expected
+        checks.check("noise power, sector %d" % sid, abs(ratio - 1.0) < 0.06, "measured/defined %.3f" % ratio)
+
+    # Interpolator on a tone near the band edge
+    index = np.arange(4000)
+    for frequency in (0.1, 0.4):
+        times = np.linspace(200.0, 3800.0, 5000) + 0.123
+        tone = np.sin(2 * np.pi * frequency * index + 0.3)
+        exact = np.sin(2 * np.pi * frequency * times + 0.3)
+        error = of.interpolate(tone, times) - exact
+        level = 10.0 * np.log10(np.mean(error**2) / np.mean(exact**2))
+        checks.check("sinc interpolator at %.1f cycles per sample" % frequency, level < -60.0, "error %.1f dB" % level)
+
+    # Model SNR on clean channels
+    for sid in CLEAN:
+        sector = sectors[sid]
+        model = of.FloatModel(sector, designs[str(sid)]["delay"])
+        snr = model.output_snr()
+        checks.check("model SNR on a clean channel, sector %d" % sid, snr > CLEAN_SNR_MIN, "%.2f dB" % snr)
+
+    # Model against the bit-true path at the true instants
+    for sid in NOISY:
+        sector = sectors[sid]
+        delay = designs[str(sid)]["delay"]
+        model = of.FloatModel(sector, delay)
+        stream = ox.ideal_path(sector, delay)
+        loss = model.output_snr() - of.snr_db(stream[model.data], model.desired[model.data])
+        checks.check("bit-true path at true instants, sector %d" % sid, -0.1 < loss < 1.0, "%.2f dB below the model" % loss)
+
+    # Known static timing offset read back from the samples
+    for sid in CLEAN + NOISY:
+        sector = copy.deepcopy(sectors[sid])
+        delay = designs[str(sid)]["delay"]
+        model = of.FloatModel(sector, delay)
+        spb = sector["param"]["spb"]
+        offset = 0.05
+        sector["fields"]["handoff"] = 0xFFFF
+        step = sector["fields"]["step"] / oc.ONE
+        start = int(round(((model.ideal_time[0] + offset * spb) % step) * oc.ONE))
+        run_out = ox.FixedLoop(sector, start_phase=start).run()
+        measure = om.Measurement(model, ox.stream_to_z(run_out["stream"], ox.DEFAULT_WIDTHS), run_out["bits"])
+        if not measure.ok:
+            checks.check("timing estimate, sector %d" % sid, False, "stream not matched")
+            continue
+        k, j = measure.pairs[:, 0], measure.pairs[:, 1]
+        true = np.mean((run_out["times"][k] - model.ideal_time[j]) / spb)
+        estimate = np.mean(measure.timing_errors())
+        checks.check("timing estimate, sector %d" % sid, abs(estimate - true) < 0.01 and measure.slips == 0,
+                     "true %.4f T, estimated %.4f T, %d slips" % (true, estimate, measure.slips))
+
+    # Reading with no timing error at all
+    for sid in CLEAN + NOISY:
+        sector = copy.deepcopy(sectors[sid])
+        model = of.FloatModel(sector, designs[str(sid)]["delay"])
+        sector["fields"]["handoff"] = 0xFFFF
+        step = sector["fields"]["step"] / oc.ONE
+        run_out = ox.FixedLoop(sector, start_phase=int(round((model.ideal_time[0] % step) * oc.ONE))).run()
+        measure = om.Measurement(model, ox.stream_to_z(run_out["stream"], ox.DEFAULT_WIDTHS), run_out["bits"])
+        floor = float(np.sqrt(np.mean(measure.timing_errors() ** 2))) if measure.ok else float("nan")
+        checks.check("timing floor, sector %d" % sid, floor < FLOOR_MAX, "%.4f T RMS read with no error" % floor)
+
+    # Damaged dump refused
+    with tempfile.TemporaryDirectory() as folder:
+        source = oc.dump_files(dumps)[0]
+        damaged = os.path.join(folder, "sector_0.txt")
+        with open(source) as handle:
+            lines = handle.readlines()
+        lines.insert(len(lines) // 2, "adc 12 zz\n")
+        with open(damaged, "w") as handle:
+            handle.writelines(lines)
+        try:
+            oc.read_dump(damaged)
+            refused = False
+        except oc.ParseError:
+            refused = True
+        checks.check("damaged dump refused", refused, "ParseError" if refused else "accepted")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--write", help="write the selftest sector list to this file and stop")
+    parser.add_argument("--designs", required=True)
+    parser.add_argument("--dumps")
+    args = parser.parse_args()
+    if args.write:
+        osec.write(selftest_records(), args.write, args.designs)
+        return 0
+    with open(args.designs) as handle:
+        designs = json.load(handle)
+    checks = Checks()
+    try:
+        run(args.dumps, designs, checks)
+    except Exception as error:
+        checks.check("selftest ran", False, "%s: %s" % (type(error).__name__, error))
+    print("%d passed, %d failed" % (checks.passed, checks.failed))
+    return 0 if checks.failed == 0 and checks.passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

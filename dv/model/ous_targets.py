@@ -1,0 +1,273 @@
+#!/usr/bin/env python3
+"""Prints each requirement target beside its measured figure, then the misses."""
+
+import argparse
+import json
+import sys
+import traceback
+from concurrent.futures import ProcessPoolExecutor
+
+import numpy as np
+
+import ous_common as oc
+import ous_fixed as ox
+import ous_float as of
+import ous_measure as om
+
+RMS_LIMIT = 0.03
+SNR_MARGIN = 0.5
+SYNC_PHASE_LIMIT = 1.0 / 32.0
+SNR_BANDS = ((1.25, 1.70), (1.70, 2.60), (2.60, 3.331))
+
+
+def stream_of(sector):
+    """Samples and tentative bits of the sector's stream, and its framing."""
+    samples = []
+    bits = []
+    lasts = 0
+    bad = None
+    framing = []
+    for index, (data, user, keep, last) in enumerate(sector["out"]):
+        if last:
+            lasts += 1
+            bad = (user >> 8) & 1
+            if index != len(sector["out"]) - 1:
+                framing.append("TLAST before the end of the sector")
+        elif keep != 0xFF:
+            framing.append("partial beat without TLAST")
+        for lane in range(8):
+            if keep >> lane & 1:
+                value = (data >> (8 * lane)) & 0xFF
+                samples.append(value - 256 if value & 0x80 else value)
+                bits.append((user >> lane) & 1)
+    if lasts != 1:
+        framing.append("%d TLAST beats" % lasts)
+    return np.array(samples, dtype=float), np.array(bits, dtype=np.int64), bad, framing
+
+
+def analyze(path, designs, source, compare=False):
+    sector = oc.read_dump(path)
+    sid = str(sector["id"])
+    if sid not in designs:
+        raise oc.ParseError("%s: sector %s is not in the design file" % (path, sid))
+    delay = designs[sid]["delay"]
+    model = of.FloatModel(sector, delay)
+    param = sector["param"]
+    result = {
+        "id": sector["id"],
+        "seed": param["seed"],
+        "osr": param["osr_milli"] / 1000.0,
+        "pw50": param["pw50_centi"] / 100.0,
+        "clock_ppm": param["clock_ppm"],
+        "freq_ppm": param["freq_ppm"],
+        "snr_float": model.output_snr(),
+        "misses": [],
+    }
+
+    probe_misses = []
+    if source == "model":
+        # Same zero-phase stand-in as the bench: an NCO instant on bit 0
+        step = sector["fields"]["step"] / oc.ONE
+        start = int(round((model.ideal_time[0] % step) * oc.ONE))
+        loop = ox.FixedLoop(sector, start_phase=start)
+        run = loop.run()
+        samples = ox.stream_to_z(run["stream"], ox.DEFAULT_WIDTHS)
+        decisions = run["bits"]
+        bad = 0
+        framing = []
+        registers = None
+    else:
+        if not sector["out"]:
+            raise oc.ParseError("%s: no stream beats" % path)
+        for name in ("SYNC_INDEX", "SYNC_TIME", "SECTOR_INFO", "STATUS"):
+            if name not in sector["reg"]:
+                raise oc.ParseError("%s: register %s missing" % (path, name))
+        stream, decisions, bad, framing = stream_of(sector)
+        samples = 4.0 * stream
+        registers = sector["reg"]
+        if not param.get("probe_found", 0):
+            probe_misses = ["no NCO phase from the probe, sector placed at a random phase"]
+
+    if source == "dut" and compare:
+        step = sector["fields"]["step"] / oc.ONE
+        start = int(round((model.ideal_time[0] % step) * oc.ONE))
+        run = ox.FixedLoop(sector, start_phase=start).run()
+
+        # Sample by sample over the bauds both runs made
+        common = min(len(run["stream"]), len(stream))
+        differ = np.nonzero((run["stream"][:common] != stream[:common]) | (run["bits"][:common] != decisions[:common]))[0]
+        result["python_bauds"] = int(common)
+        result["python_first_difference"] = int(differ[0]) if len(differ) else -1
+        check = om.Measurement(model, ox.stream_to_z(run["stream"], ox.DEFAULT_WIDTHS), run["bits"])
+        if check.ok:
+            errors = check.timing_errors()
+            result["python_rms"] = float(np.sqrt(np.mean(errors**2))) if len(errors) else float("nan")
+            result["python_snr"] = check.output_snr()
+
+    misses = result["misses"]
+    misses.extend(probe_misses)
+    for text in framing:
+        misses.append("framing: " + text)
+    if bad:
+        misses.append("sector marked bad")
+
+    measure = om.Measurement(model, samples, decisions)
+    if not measure.ok:
+        misses.append("stream could not be matched to the written bits")
+        return result
+    result["snr_dut"] = measure.output_snr()
+    result["snr_loss"] = result["snr_float"] - result["snr_dut"]
+    errors = measure.timing_errors()
+    result["rms"] = float(np.sqrt(np.mean(errors**2))) if len(errors) else float("nan")
+    result["slips"] = measure.slips
+    if result["snr_loss"] > SNR_MARGIN:
+        misses.append("output SNR %.2f dB below the model (limit %.1f)" % (result["snr_loss"], SNR_MARGIN))
+    if not result["rms"] <= RMS_LIMIT:
+        misses.append("tracking RMS timing error %.4f T (limit %.3f)" % (result["rms"], RMS_LIMIT))
+    if measure.slips:
+        misses.append("%d cycle slips" % measure.slips)
+
+    if registers is not None:
+        info = registers["SECTOR_INFO"]
+        found = (info >> 17) & 1
+        result["sync_found"] = found
+        if not found:
+            misses.append("sync mark not found")
+        else:
+            expected_index = measure.sync_index()
+            index = registers["SYNC_INDEX"] & 0xFFFF
+            stamp = (registers["SYNC_TIME"] & 0x3FFFFF) / 64.0
+            result["sync_index_error"] = index - expected_index
+            result["sync_phase"] = (stamp - model.sync_time()) / model.spb
+            if index != expected_index:
+                misses.append("sync index %d, model %d" % (index, expected_index))
+            if abs(result["sync_phase"]) > SYNC_PHASE_LIMIT:
+                misses.append("sync phase %.4f T from the model (limit 1/32)" % result["sync_phase"])
+    return result
+
+
+def _job(arguments):
+    path, designs, source = arguments[:3]
+    compare = arguments[3] if len(arguments) > 3 else False
+    try:
+        return analyze(path, designs, source, compare), None
+    except Exception as error:
+        return None, "%s: %s\n%s" % (path, error, traceback.format_exc(limit=3))
+
+
+def summarize(results, source):
+    def figure(name):
+        return np.array([r[name] for r in results if name in r and not np.isnan(r[name])])
+
+    rows = []
+    rows.append(("acquisition phase error", "<= 4% of T in 99% of sectors", "not measured: acquisition not built", ""))
+    rows.append(("acquisition frequency error", "<= 100 ppm in 99% of sectors", "not measured: acquisition not built", ""))
+    rms = figure("rms")
+    if len(rms):
+        meet = int(np.sum(rms <= RMS_LIMIT))
+        rows.append(("tracking RMS timing error", "<= 0.030 T", "median %.4f T, worst %.4f T" % (np.median(rms), rms.max()), "%d/%d" % (meet, len(results))))
+    slips = figure("slips")
+    rows.append(("cycle slips", "none", "%d in %d sectors" % (int(slips.sum()), int(np.sum(slips > 0))), "%d/%d" % (int(np.sum(slips == 0)), len(results))))
+    for low, high in SNR_BANDS:
+        band = [r for r in results if low <= r["osr"] < high and "snr_loss" in r]
+        if not band:
+            continue
+        loss = np.array([r["snr_loss"] for r in band])
+        ppm = max(abs(r["clock_ppm"]) for r in band)
+        meet = int(np.sum(loss <= SNR_MARGIN))
+        rows.append((
+            "output SNR, OSR %.2f to %.2f" % (low, min(high, 3.33)),
+            "within 0.5 dB of the model",
+            "model %.2f dB, worst loss %.2f dB (offsets to %d ppm)" % (np.mean([r["snr_float"] for r in band]), loss.max(), ppm),
+            "%d/%d" % (meet, len(band)),
+        ))
+    if source == "dut":
+        index = figure("sync_index_error")
+        missing = sum(1 for r in results if not r.get("sync_found", 0))
+        exact = int(np.sum(index == 0))
+        rows.append(("sync index", "exact", "%d exact, %d marks not found" % (exact, missing), "%d/%d" % (exact, len(results))))
+        phase = figure("sync_phase")
+        if len(phase):
+            meet = int(np.sum(np.abs(phase) <= SYNC_PHASE_LIMIT))
+            rows.append(("sync fractional phase", "within 1/32 T of the model", "worst %.4f T" % np.abs(phase).max(), "%d/%d" % (meet, len(results))))
+    else:
+        rows.append(("sync index and phase", "exact, within 1/32 T", "not measured: no stamp registers in the Python datapath", ""))
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("dumps")
+    parser.add_argument("--designs", required=True)
+    parser.add_argument("--source", choices=("dut", "model"), default="dut")
+    parser.add_argument("--expect", type=int, default=0, help="number of sectors the list holds")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--summary")
+    parser.add_argument("--compare", action="store_true", help="also run the Python datapath on each dump")
+    args = parser.parse_args()
+
+    with open(args.designs) as handle:
+        designs = json.load(handle)
+    paths = oc.dump_files(args.dumps)
+    if args.expect and len(paths) != args.expect:
+        print("error: %d sector dumps, the list holds %d" % (len(paths), args.expect))
+        return 1
+    if not paths:
+        print("error: no sector dumps in %s" % args.dumps)
+        return 1
+
+    with ProcessPoolExecutor(max(1, args.jobs)) as pool:
+        outcomes = list(pool.map(_job, [(p, designs, args.source, args.compare) for p in paths]))
+    failures = [error for _, error in outcomes if error]
+    results = [result for result, _ in outcomes if result]
+    if failures:
+        for error in failures:
+            print("error: " + error)
+        return 1
+
+    title = "DUT ous_1r" if args.source == "dut" else "bit-true Python datapath (no RTL)"
+    print("Targets over %d sectors, %s, acquisition bypass" % (len(results), title))
+    rows = summarize(results, args.source)
+    widths = [max(len(row[i]) for row in rows) for i in range(4)]
+    header = ("target", "requirement", "measured", "met")
+    widths = [max(w, len(h)) for w, h in zip(widths, header)]
+    line = "  ".join("%-*s" % (w, h) for w, h in zip(widths, header))
+    print(line)
+    print("  ".join("-" * w for w in widths))
+    for row in rows:
+        print("  ".join("%-*s" % (w, c) for w, c in zip(widths, row)))
+
+    pairs = [(r["rms"], r["python_rms"], r["snr_dut"], r["python_snr"]) for r in results if "python_rms" in r and "rms" in r]
+    if args.compare:
+        print()
+        if pairs:
+            table = np.array(pairs)
+            difference = np.abs(table[:, 0] - table[:, 1])
+            same = [r for r in results if r.get("python_first_difference", 0) == -1]
+            print("RTL against the Python datapath: %d of %d sectors bit-exact in samples and decisions over the bauds both made"
+                  % (len(same), len(results)))
+            for r in results:
+                if r.get("python_first_difference", -1) >= 0:
+                    print("  sector %d seed %d: first difference at baud %d of %d"
+                          % (r["id"], r["seed"], r["python_first_difference"], r["python_bauds"]))
+            close = int(np.sum((difference <= 0.005) & (np.abs(table[:, 2] - table[:, 3]) <= 0.05)))
+            print("RTL against the Python datapath on the same dumps: %d of %d sectors within 0.005 T RMS and 0.05 dB;"
+                  " largest differences %.4f T and %.2f dB"
+                  % (close, len(pairs), np.nanmax(difference), np.nanmax(np.abs(table[:, 2] - table[:, 3]))))
+        else:
+            print("RTL against the Python datapath: no sector could be compared")
+
+    misses = [(r, text) for r in results for text in r["misses"]]
+    print()
+    print("Misses: %d" % len(misses))
+    for r, text in misses:
+        print("  sector %d seed %d (OSR %.3f, PW50/T %.2f): %s" % (r["id"], r["seed"], r["osr"], r["pw50"], text))
+
+    if args.summary:
+        with open(args.summary, "w") as handle:
+            json.dump({"rows": rows, "results": results}, handle, indent=1, default=float)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,5 @@
++incdir+rtl/include
++incdir+dv/tb
++incdir+dv/tb/targets
+-f rtl/ous_1r.f
+dv/tb/targets/ous_tgt_tb.sv

@@ -1,0 +1,103 @@
+# Requirement targets and model studies on seeded channel sectors
+
+TGT_DIR := $(BUILD)/targets
+TGT_MODEL_DIR := $(BUILD)/model
+TGT_PYTHON ?= python3 -B
+TGT_SEED ?= 1
+TGT_SECTORS ?= 48
+TGT_FULL_SECTORS ?= 2000
+TGT_JOBS ?= 2
+TGT_PPM_PER_POINT ?= 4
+TGT_WL_SECTORS ?= 18
+
+TGT_BENCH := dv/tb/targets/targets.f
+TGT_CHANNEL := dv/tb/targets/chan.f
+
+.PHONY: targets targets-full targets-model targets-selftest targets-replay study-ppm study-wordlength
+
+# $(call tgt_bench,RUNDIR): run the target bench on RUNDIR/sectors*.txt,
+# one simulator per list file, all in parallel
+define tgt_bench
+	@set -e; pids=""; \
+	for list in $(1)/sectors*.txt; do \
+	  part=$$(basename $$list .txt); \
+	  ( $(call sim_run,$(TGT_BENCH),ous_tgt_tb,$(TGT_SEED),+sectors=$$list +out=$(1)/dump) > $(1)/$$part.log 2>&1 \
+	    || { echo "bench failed on $$list"; tail -20 $(1)/$$part.log; exit 1; } ) & pids="$$pids $$!"; \
+	done; \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
+endef
+
+targets:
+	@rm -rf $(TGT_DIR)/reduced && mkdir -p $(TGT_DIR)/reduced/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) \
+	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/reduced/sectors.txt --designs $(TGT_DIR)/reduced/designs.json
+	$(call tgt_bench,$(TGT_DIR)/reduced)
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/reduced/dump \
+	  --designs $(TGT_DIR)/reduced/designs.json --expect $(TGT_SECTORS) --jobs $(TGT_JOBS) \
+	  --compare --summary $(TGT_DIR)/reduced/summary.json | tee $(TGT_DIR)/reduced/report.txt
+
+targets-full:
+	@rm -rf $(TGT_DIR)/full && mkdir -p $(TGT_DIR)/full/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(TGT_FULL_SECTORS) --seed $(TGT_SEED) \
+	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/full/sectors.txt --designs $(TGT_DIR)/full/designs.json
+	$(call tgt_bench,$(TGT_DIR)/full)
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/full/dump \
+	  --designs $(TGT_DIR)/full/designs.json --expect $(TGT_FULL_SECTORS) --jobs $(TGT_JOBS) --compare \
+	  --summary $(TGT_DIR)/full/summary.json | tee $(TGT_DIR)/full/report.txt
+
+# The reduced set through the bit-true Python datapath instead of the RTL
+targets-model:
+	@rm -rf $(TGT_MODEL_DIR)/targets && mkdir -p $(TGT_MODEL_DIR)/targets/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) \
+	  --list $(TGT_MODEL_DIR)/targets/sectors.txt --designs $(TGT_MODEL_DIR)/targets/designs.json
+	@$(call sim_run,$(TGT_CHANNEL),ous_chan_dump,$(TGT_SEED),+sectors=$(TGT_MODEL_DIR)/targets/sectors.txt +out=$(TGT_MODEL_DIR)/targets/dump) \
+	  > $(TGT_MODEL_DIR)/targets/sim.log 2>&1 || { tail -20 $(TGT_MODEL_DIR)/targets/sim.log; exit 1; }
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_MODEL_DIR)/targets/dump --source model \
+	  --designs $(TGT_MODEL_DIR)/targets/designs.json --expect $(TGT_SECTORS) --jobs $(TGT_JOBS) \
+	  --summary $(TGT_MODEL_DIR)/targets/summary.json | tee $(TGT_MODEL_DIR)/targets/report.txt
+
+study-ppm:
+	@rm -rf $(TGT_DIR)/ppm && mkdir -p $(TGT_DIR)/ppm/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py ppm --count $(TGT_PPM_PER_POINT) --seed $(TGT_SEED) \
+	  --chunks $(TGT_JOBS) --list $(TGT_DIR)/ppm/sectors.txt --designs $(TGT_DIR)/ppm/designs.json
+	$(call tgt_bench,$(TGT_DIR)/ppm)
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_study.py ppm $(TGT_DIR)/ppm/dump \
+	  --designs $(TGT_DIR)/ppm/designs.json --jobs $(TGT_JOBS) \
+	  --summary $(TGT_DIR)/ppm/summary.json | tee $(TGT_DIR)/ppm/report.txt
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_study.py ppm $(TGT_DIR)/ppm/dump --source model \
+	  --designs $(TGT_DIR)/ppm/designs.json --jobs $(TGT_JOBS) \
+	  --summary $(TGT_DIR)/ppm/summary_model.json | tee $(TGT_DIR)/ppm/report_model.txt
+
+study-wordlength:
+	@rm -rf $(TGT_MODEL_DIR)/wordlength && mkdir -p $(TGT_MODEL_DIR)/wordlength/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_WL_SECTORS) --seed $(TGT_SEED) \
+	  --list $(TGT_MODEL_DIR)/wordlength/sectors.txt --designs $(TGT_MODEL_DIR)/wordlength/designs.json
+	@$(call sim_run,$(TGT_CHANNEL),ous_chan_dump,$(TGT_SEED),+sectors=$(TGT_MODEL_DIR)/wordlength/sectors.txt +out=$(TGT_MODEL_DIR)/wordlength/dump) \
+	  > $(TGT_MODEL_DIR)/wordlength/sim.log 2>&1 || { tail -20 $(TGT_MODEL_DIR)/wordlength/sim.log; exit 1; }
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_study.py wordlength $(TGT_MODEL_DIR)/wordlength/dump \
+	  --designs $(TGT_MODEL_DIR)/wordlength/designs.json --expect $(TGT_WL_SECTORS) --jobs $(TGT_JOBS) \
+	  --summary $(TGT_MODEL_DIR)/wordlength/summary.json | tee $(TGT_MODEL_DIR)/wordlength/report.txt
+
+# Channel, model and measurement checked on channel-only dumps
+targets-selftest:
+	@rm -rf $(TGT_MODEL_DIR)/selftest && mkdir -p $(TGT_MODEL_DIR)/selftest/dump
+	@$(TGT_PYTHON) dv/model/ous_selftest.py --write $(TGT_MODEL_DIR)/selftest/sectors.txt \
+	  --designs $(TGT_MODEL_DIR)/selftest/designs.json
+	@$(call sim_run,$(TGT_CHANNEL),ous_chan_dump,$(TGT_SEED),+sectors=$(TGT_MODEL_DIR)/selftest/sectors.txt +out=$(TGT_MODEL_DIR)/selftest/dump) \
+	  > $(TGT_MODEL_DIR)/selftest/sim.log 2>&1 || { tail -20 $(TGT_MODEL_DIR)/selftest/sim.log; exit 1; }
+	@$(TGT_PYTHON) dv/model/ous_selftest.py --designs $(TGT_MODEL_DIR)/selftest/designs.json \
+	  --dumps $(TGT_MODEL_DIR)/selftest/dump
+
+# One sector of a set alone, by its id on the miss list
+TGT_SET ?= reduced
+TGT_ID ?= 0
+TGT_SET_COUNT = $(if $(filter full,$(TGT_SET)),$(TGT_FULL_SECTORS),$(TGT_SECTORS))
+
+targets-replay:
+	@rm -rf $(TGT_DIR)/replay && mkdir -p $(TGT_DIR)/replay/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py $(if $(filter full,$(TGT_SET)),targets,reduced) \
+	  --count $(TGT_SET_COUNT) --seed $(TGT_SEED) --jobs $(TGT_JOBS) --only $(TGT_ID) \
+	  --list $(TGT_DIR)/replay/sectors.txt --designs $(TGT_DIR)/replay/designs.json
+	$(call tgt_bench,$(TGT_DIR)/replay)
+	@$(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/replay/dump --designs $(TGT_DIR)/replay/designs.json \
+	  --expect 1 --jobs 1 --compare
