@@ -154,6 +154,6 @@ class ous_tgt_sector;
     $fdisplay(fd, "param idle_level %0d", ch.idle_level());
     for (int w = 0; w < 32; w++) $fdisplay(fd, "zone %0d %08h", w, zone[w]);
     for (k = 0; k < ch.num_bits(); k++)
-    $fdisplay(fd, "bit %0d %0d %.6f", k, ch.get_bit(k), ch.get_instant(k));
+    $fdisplay(fd, "bit %0d %0d %.10f", k, ch.get_bit(k), ch.get_instant(k));
   endfunction
 endclass
