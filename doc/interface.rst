@@ -173,7 +173,9 @@ bit name        set when
 === =========== =============================================================
 
 SEQ_STATUS fields: [3:0] staged zone, [4] staged zone valid, [5] stale,
-[6] copy running, [7] sector open at the sequencer, [8] capture lock.
+[6] copy running, [7] sector open at the sequencer, [8] capture lock. Read
+data is registered, so the stale bit compares the staged zone with the
+``zone_sel`` of the cycle before PREADY.
 
 SECTOR_INFO is written when a sector's close is decided at the packer:
 [15:0] its baud count, [16] bad, [17] sync found, [18] sync miss, [19]

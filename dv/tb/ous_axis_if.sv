@@ -1,0 +1,21 @@
+// AXI4-Stream output
+interface ous_axis_if (
+    input logic clk
+);
+  logic        tvalid;
+  logic        tready;
+  logic [63:0] tdata;
+  logic [ 8:0] tuser;
+  logic [ 7:0] tkeep;
+  logic        tlast;
+
+  clocking mon_cb @(posedge clk);
+    default input #1step;
+    input tvalid;
+    input tready;
+    input tdata;
+    input tuser;
+    input tkeep;
+    input tlast;
+  endclocking
+endinterface

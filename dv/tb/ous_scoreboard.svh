@@ -1,0 +1,367 @@
+// Port monitor and scoreboard
+
+class ous_scoreboard;
+  virtual ous_sys_if sys_vif;
+  virtual ous_adc_if adc_vif;
+  virtual ous_gate_if gate_vif;
+  virtual ous_apb_if apb_vif;
+  virtual ous_axis_if axis_vif;
+
+  ous_ctl_model ctl;
+  ous_pck_model pck;
+  ous_dp_model dp;
+
+  // Reset synchronizer as the specification describes it
+  bit sync1;
+  bit sync2;
+  bit seen_reset;
+  bit in_reset;
+  longint cycle;
+
+  // Reset tests also count an unknown output in reset as not low
+  bit strict_reset;
+
+  // Stream bookkeeping
+  bit prev_stalled;
+  ous_cycle_t prev;
+  int transfers;
+  int tlast_seen;
+  int tlast_since_reset;
+  int rises_since_reset;
+  int beat_in_sector;
+  int tvalid_errors;
+
+  // Datapath events and counts seen by the tests
+  int found_events;
+  int miss_events;
+  int hold_events;
+  int sat_events;
+  int slot_histogram[8];
+  longint last_flag_cycle;
+
+  // Latest bus, for tests that look at the datapath side
+  ous_bus_t bus;
+
+  // Sectors as received at the port, and the open-loop baud reference
+  ous_rx_sector rx[$];
+  ous_rx_sector rx_now;
+  ous_nco_ref nco;
+
+  // Cover points of the stream and the packer
+  int cov_keep;
+  bit cov_bad;
+  bit cov_zone_err;
+  bit cov_pending;
+  int cov_slots;
+  bit cov_overflow;
+
+  covergroup cg_last;
+    coverpoint cov_keep {bins lanes[] = {[0 : 8]};}
+  endgroup
+
+  covergroup cg_close;
+    coverpoint cov_bad;
+    coverpoint cov_zone_err;
+    coverpoint cov_pending;
+    coverpoint cov_overflow;
+  endgroup
+
+  covergroup cg_slots;
+    coverpoint cov_slots {bins count[] = {[0 : 7]};}
+  endgroup
+
+  function new(virtual ous_sys_if sys_vif, virtual ous_adc_if adc_vif, virtual ous_gate_if gate_vif,
+               virtual ous_apb_if apb_vif, virtual ous_axis_if axis_vif);
+    this.sys_vif = sys_vif;
+    this.adc_vif = adc_vif;
+    this.gate_vif = gate_vif;
+    this.apb_vif = apb_vif;
+    this.axis_vif = axis_vif;
+    ctl = new();
+    pck = new();
+    dp = new();
+    cg_close = new();
+    cg_last = new();
+    cg_slots = new();
+    nco = new();
+    rx_now = new();
+    sync1 = 1'b0;
+    sync2 = 1'b0;
+    seen_reset = 1'b0;
+    in_reset = 1'b1;
+    cycle = 0;
+    prev_stalled = 1'b0;
+    strict_reset = 1'b0;
+    transfers = 0;
+    tlast_seen = 0;
+    tlast_since_reset = 0;
+    rises_since_reset = 0;
+    beat_in_sector = 0;
+    tvalid_errors = 0;
+    found_events = 0;
+    miss_events = 0;
+    hold_events = 0;
+    sat_events = 0;
+    foreach (slot_histogram[i]) slot_histogram[i] = 0;
+    last_flag_cycle = 0;
+  endfunction
+
+  function ous_cycle_t sample ();
+    ous_cycle_t s;
+    s.rst_n = (sys_vif.mon_cb.rst_n === 1'b1);
+    s.irq = sys_vif.mon_cb.irq;
+    s.adc = adc_vif.mon_cb.adc_data;
+    s.rd_gate = gate_vif.mon_cb.rd_gate;
+    s.zone_sel = gate_vif.mon_cb.zone_sel;
+    s.psel = apb_vif.mon_cb.psel;
+    s.penable = apb_vif.mon_cb.penable;
+    s.pwrite = apb_vif.mon_cb.pwrite;
+    s.paddr = apb_vif.mon_cb.paddr;
+    s.pwdata = apb_vif.mon_cb.pwdata;
+    s.pstrb = apb_vif.mon_cb.pstrb;
+    s.pready = apb_vif.mon_cb.pready;
+    s.prdata = apb_vif.mon_cb.prdata;
+    s.pslverr = apb_vif.mon_cb.pslverr;
+    s.tvalid = axis_vif.mon_cb.tvalid;
+    s.tready = axis_vif.mon_cb.tready;
+    s.tdata = axis_vif.mon_cb.tdata;
+    s.tuser = axis_vif.mon_cb.tuser;
+    s.tkeep = axis_vif.mon_cb.tkeep;
+    s.tlast = axis_vif.mon_cb.tlast;
+    return s;
+  endfunction
+
+  // Framing rules that hold whatever the samples are
+  function void check_framing(const ref ous_cycle_t s);
+    bit [7:0] keep;
+    if ($isunknown(s.tvalid)) begin
+      ous_report::error("axis", "TVALID unknown");
+      return;
+    end
+    if (prev_stalled) begin
+      if (s.tvalid !== 1'b1) ous_report::error("axis", "TVALID dropped before the transfer");
+      else if (s.tdata !== prev.tdata || s.tuser !== prev.tuser || s.tkeep !== prev.tkeep ||
+               s.tlast !== prev.tlast)
+        ous_report::error("axis", "beat changed while TREADY was low");
+    end
+    if (s.tvalid !== 1'b1) return;
+    if ($isunknown({s.tdata, s.tuser, s.tkeep, s.tlast})) begin
+      ous_report::error("axis", $sformatf(
+                        "unknown bits in a valid beat: data %h user %h keep %h last %b",
+                        s.tdata,
+                        s.tuser,
+                        s.tkeep,
+                        s.tlast
+                        ));
+      return;
+    end
+    keep = s.tkeep;
+    if (!s.tlast) begin
+      if (keep != 8'hFF)
+        ous_report::error("axis", $sformatf("TKEEP %02h on a beat before the last", keep));
+      if (s.tuser[8]) ous_report::error("axis", "bad flag on a beat before the last");
+    end else if (((keep + 8'd1) & keep) != 8'h00)
+      ous_report::error("axis", $sformatf("TKEEP %02h on a last beat is not lanes 0 to r-1", keep));
+    for (int i = 0; i < OUS_LANES; i++)
+    if (!keep[i] && (s.tdata[8*i+:8] != 8'h00 || s.tuser[i] != 1'b0))
+      ous_report::error("axis", $sformatf("lane %0d outside TKEEP not zero", i));
+  endfunction
+
+  function void compare_beat(const ref ous_cycle_t s);
+    ous_beat_t e;
+    if (!pck.pop(e)) begin
+      ous_report::error("axis", $sformatf(
+                        "transfer with nothing expected: data %016h user %03h keep %02h last %b",
+                        s.tdata,
+                        s.tuser,
+                        s.tkeep,
+                        s.tlast
+                        ));
+      return;
+    end
+    if (s.tdata !== e.tdata || s.tuser !== e.tuser || s.tkeep !== e.tkeep || s.tlast !== e.tlast)
+      ous_report::error("axis", $sformatf(
+                        "sector %0d beat %0d: got data %016h user %03h keep %02h last %b, model data %016h user %03h keep %02h last %b",
+                        e.sector,
+                        beat_in_sector,
+                        s.tdata,
+                        s.tuser,
+                        s.tkeep,
+                        s.tlast,
+                        e.tdata,
+                        e.tuser,
+                        e.tkeep,
+                        e.tlast
+                        ));
+  endfunction
+
+  // Datapath model of one cycle; returns the stream bus of this cycle
+  function ous_bus_t datapath(const ref ous_cycle_t s, bit [OUS_SF_W-1:0] sf);
+    ous_bus_t b;
+    dp.cycle(s.adc, sf, ctl.cfg_stage, ctl.cfg_sync_pattern, ctl.cfg_sync_ctrl, ctl.cfg_sync_window,
+             ctl.cfg_ta_ctrl, ctl.cfg_dropout_ctrl);
+    b.cnt = 3'(dp.out_cnt);
+    for (int j = 0; j < OUS_SLOTS; j++) begin
+      b.sample[j] = 8'(dp.out_sample[j]);
+      b.bits[j]   = dp.out_bit[j];
+    end
+    b.sf = dp.out_sf;
+    b.sync_found = dp.out_sync_found;
+    b.sync_miss = dp.out_sync_miss;
+    b.acq_fail = 1'b0;
+    if (b.sf[OUS_SF_ACTIVE]) begin
+      cov_slots = b.cnt;
+      cg_slots.sample();
+      slot_histogram[b.cnt]++;
+    end
+    if (dp.ev_found) begin
+      found_events++;
+      ctl.set_status(OUS_ST_SYNC_FOUND);
+      ctl.sync_index = 16'(dp.ev_bidx);
+      ctl.sync_time  = 22'(dp.ev_time);
+    end
+    if (dp.ev_miss) begin
+      miss_events++;
+      ctl.set_status(OUS_ST_SYNC_MISS);
+    end
+    if (dp.ev_hold) begin
+      hold_events++;
+      ctl.set_status(OUS_ST_HOLD);
+    end
+    if (dp.ev_step_sat) begin
+      sat_events++;
+      ctl.set_status(OUS_ST_STEP_SAT);
+    end
+    ctl.nco_step = 24'(dp.step);
+    return b;
+  endfunction
+
+  function void active_cycle(const ref ous_cycle_t s);
+    bit [OUS_SF_W-1:0] sf;
+    bit zone_err_event;
+    bit copy_done_event;
+    int level_start;
+    bit expect_valid;
+
+    sf = ctl.step(s, zone_err_event, copy_done_event);
+    if (sf[OUS_SF_START]) rises_since_reset++;
+    if (sf != '0 || ctl.open) last_flag_cycle = cycle;
+
+    // Stream port
+    level_start  = pck.level();
+    expect_valid = (level_start > 0);
+    check_framing(s);
+    if (s.tvalid !== expect_valid) begin
+      tvalid_errors++;
+      if (tvalid_errors <= 10)
+        ous_report::error("axis", $sformatf("TVALID %b, model FIFO level %0d", s.tvalid, level_start
+                          ));
+    end
+    if (s.tvalid === 1'b1 && s.tready === 1'b1) begin
+      transfers++;
+      compare_beat(s);
+      beat_in_sector++;
+      rx_now.add(s.tdata, s.tuser, s.tkeep, cycle);
+      if (s.tlast === 1'b1) begin
+        cov_keep = $countones(s.tkeep);
+        cg_last.sample();
+        rx_now.bad = s.tuser[8];
+        rx.push_back(rx_now);
+        rx_now = new();
+        tlast_seen++;
+        tlast_since_reset++;
+        beat_in_sector = 0;
+      end
+    end
+
+    nco.beat(sf, ctl.cfg_stage[OUS_ZW_STEP][23:0]);
+
+    // Datapath, then the packer one cycle later
+    bus = datapath(s, sf);
+    pck.step(bus, level_start);
+    if (pck.ev_tlast) begin
+      ctl.set_status(OUS_ST_SECTOR_DONE);
+      ctl.sector_count++;
+    end
+    if (pck.ev_overflow) ctl.set_status(OUS_ST_OVERFLOW);
+    if (pck.ev_close_lost) ctl.set_status(OUS_ST_CLOSE_LOST);
+    if (pck.ev_info) begin
+      ctl.sector_info = pck.info;
+      cov_bad = pck.info[OUS_SI_BAD];
+      cov_zone_err = pck.info[OUS_SI_ZONE_ERR];
+      cov_overflow = pck.info[OUS_SI_OVERFLOW];
+      cov_pending = (pck.pending > 0);
+      cg_close.sample();
+    end
+    ctl.end_cycle();
+  endfunction
+
+  function void reset_cycle(const ref ous_cycle_t s);
+    bit check_outputs;
+
+    // Outputs are not checked before the first clock edge. A flop whose
+    // reset net starts low in a random initial state sees no reset edge, so
+    // the simulation only clears it on that clock edge.
+    check_outputs = (cycle > 1);
+    ctl.reset_cycle(s, check_outputs);
+    pck.reset();
+    dp.reset();
+    nco.reset();
+    rx_now = new();
+    tlast_since_reset = 0;
+    rises_since_reset = 0;
+    beat_in_sector = 0;
+    if (!check_outputs) return;
+    if (s.tvalid !== 1'b0) ous_report::error("axis", $sformatf("TVALID %b in reset", s.tvalid));
+    if (strict_reset ? s.tlast !== 1'b0 : s.tlast === 1'b1)
+      ous_report::error("axis", $sformatf("TLAST %b in reset", s.tlast));
+    if (strict_reset && $isunknown(s.irq)) ous_report::error("irq", "irq unknown in reset");
+    if (strict_reset && $isunknown(s.pready)) ous_report::error("apb", "PREADY unknown in reset");
+  endfunction
+
+  task run();
+    ous_cycle_t s;
+    forever begin
+      @(sys_vif.mon_cb);
+      cycle++;
+      ous_report::cycle = cycle;
+      s = sample ();
+      if (!s.rst_n) seen_reset = 1'b1;
+      in_reset = !(sync2 && s.rst_n);
+      if (!s.rst_n) begin
+        sync1 = 1'b0;
+        sync2 = 1'b0;
+      end else begin
+        sync2 = sync1;
+        sync1 = 1'b1;
+      end
+      if (!seen_reset) continue;
+      if (in_reset) reset_cycle(s);
+      else begin
+        active_cycle(s);
+      end
+      prev = s;
+      prev_stalled = !in_reset && (s.tvalid === 1'b1) && (s.tready !== 1'b1);
+    end
+  endtask
+
+  // True when nothing is in flight: no open sector, datapath drained, FIFO empty
+  function bit idle();
+    return !ctl.open && cycle > last_flag_cycle + OUS_LAT_NCO + 16 && pck.level() == 0 &&
+        pck.pending == 0 && !pck.sector_open;
+  endfunction
+
+  function void final_check(bit check_count);
+    ctl.final_check();
+    if (pck.level() != 0)
+      ous_report::error("axis", $sformatf("%0d beats expected but never transferred", pck.level()));
+    if (pck.pending != 0)
+      ous_report::error("axis", $sformatf("%0d pending closes never written", pck.pending));
+    if (check_count && pck.close_lost == 0 && tlast_since_reset != rises_since_reset)
+      ous_report::error("axis", $sformatf(
+                        "%0d read-gate rises but %0d TLAST beats since reset",
+                        rises_since_reset,
+                        tlast_since_reset
+                        ));
+  endfunction
+endclass

@@ -1,0 +1,233 @@
+// Zone set contents and the register helpers that program them
+
+class ous_zone_cfg;
+  rand bit [23:0] step;
+  bit [23:0] rstep;
+  bit [7:0] gain_ref;
+  bit [3:0] dc_shift;
+  bit [3:0] gain_shift;
+  bit gain_load;
+  bit dc_loop;
+  bit gain_loop;
+  bit [11:0] fe_gain;
+  bit signed [9:0] taps[OUS_FSE_TAPS];
+  bit [3:0] main_tap;
+  bit lms_en;
+  bit [3:0] lms_shift;
+  bit signed [9:0] g0;
+  bit signed [9:0] g1;
+  bit signed [9:0] g2;
+  bit [4:0] kp[OUS_GEARS];
+  bit [4:0] ki[OUS_GEARS];
+  bit [15:0] gear1;
+  bit [15:0] gear2;
+  bit [15:0] handoff;
+  bit bypass;
+  bit [31:0] reserved[OUS_ZONE_WORDS];
+
+  constraint c_step {step inside {[OUS_STEP_MIN : 24'hD55555]};}
+
+  function new();
+    transparent(24'h800000);
+    foreach (reserved[w]) reserved[w] = 32'($urandom());
+  endfunction
+
+  // Samples pass unchanged: unit gain, main tap 0.5 at m = 0, slicer on
+  // the sign, and the loop never closes
+  function void transparent(bit [23:0] s);
+    step = s;
+    rstep = reciprocal(s);
+    gain_ref = 8'd32;
+    dc_shift = 4'd8;
+    gain_shift = 4'd8;
+    gain_load = 1'b1;
+    dc_loop = 1'b0;
+    gain_loop = 1'b0;
+    fe_gain = 12'h100;
+    foreach (taps[m]) taps[m] = '0;
+    taps[0] = 10'sd256;
+    main_tap = 4'd0;
+    lms_en = 1'b0;
+    lms_shift = 4'd8;
+    g0 = 10'sd64;
+    g1 = 10'sd0;
+    g2 = 10'sd0;
+    foreach (kp[g]) begin
+      kp[g] = 5'd8;
+      ki[g] = 5'd14;
+    end
+    gear1   = 16'd64;
+    gear2   = 16'd256;
+    handoff = 16'hFFFF;
+    bypass  = 1'b1;
+  endfunction
+
+  // A zone for the Lorentzian channel, loop closed after handoff bauds
+  function void readback(bit [23:0] s, int unsigned pw50_centi, bit [15:0] handoff_baud);
+    transparent(s);
+    dc_loop = 1'b1;
+    gain_loop = 1'b1;
+    gain_ref = 8'd40;
+    dc_shift = 4'd6;
+    gain_shift = 4'd10;
+    taps[0] = -10'sd24;
+    taps[1] = 10'sd256;
+    taps[2] = -10'sd24;
+    main_tap = 4'd1;
+    g0 = 10'sd24;
+    g1 = (pw50_centi > 210) ? 10'sd40 : 10'sd32;
+    g2 = 10'sd12;
+    kp[0] = 5'd9;
+    ki[0] = 5'd15;
+    kp[1] = 5'd10;
+    ki[1] = 5'd16;
+    kp[2] = 5'd11;
+    ki[2] = 5'd17;
+    gear1 = 16'd96;
+    gear2 = 16'd320;
+    handoff = handoff_baud;
+  endfunction
+
+  function bit [23:0] reciprocal(bit [23:0] s);
+    real r;
+    r = 4194304.0 / real'(s) * 16777216.0;
+    if (r > 16777215.0) r = 16777215.0;
+    return 24'($rtoi(r));
+  endfunction
+
+  function bit [31:0] word(int w);
+    bit [31:0] v;
+    v = '0;
+    case (w)
+      OUS_ZW_STEP: v[23:0] = step;
+      OUS_ZW_RSTEP: v[23:0] = rstep;
+      OUS_ZW_FE_CTRL: begin
+        v[OUS_ZF_GREF_LSB+:8] = gain_ref;
+        v[OUS_ZF_KDC_LSB+:4] = dc_shift;
+        v[OUS_ZF_KGAIN_LSB+:4] = gain_shift;
+        v[OUS_ZF_GAIN_LOAD] = gain_load;
+        v[OUS_ZF_DC_EN] = dc_loop;
+        v[OUS_ZF_GAIN_EN] = gain_loop;
+      end
+      OUS_ZW_FE_GAIN: v[11:0] = fe_gain;
+      OUS_ZW_FSE_CTRL: begin
+        v[OUS_ZF_MAIN_LSB+:4] = main_tap;
+        v[OUS_ZF_LMS_EN] = lms_en;
+        v[OUS_ZF_LMS_MU_LSB+:4] = lms_shift;
+      end
+      OUS_ZW_TARGET: begin
+        v[OUS_ZF_G0_LSB+:10] = g0;
+        v[OUS_ZF_G1_LSB+:10] = g1;
+        v[OUS_ZF_G2_LSB+:10] = g2;
+      end
+      OUS_ZW_LOOP_GAIN:
+      for (int g = 0; g < OUS_GEARS; g++) begin
+        v[OUS_ZF_GEAR_STRIDE*g+OUS_ZF_KP_LSB+:5] = kp[g];
+        v[OUS_ZF_GEAR_STRIDE*g+OUS_ZF_KI_LSB+:5] = ki[g];
+      end
+      OUS_ZW_GEAR: begin
+        v[OUS_ZF_GEAR1_LSB+:16] = gear1;
+        v[OUS_ZF_GEAR2_LSB+:16] = gear2;
+      end
+      OUS_ZW_ACQ_MODE: begin
+        v[OUS_ZF_HANDOFF_LSB+:16] = handoff;
+        v[OUS_ZF_BYPASS] = bypass;
+      end
+      OUS_ZW_ACQ_WIN: v = 32'h0002_3008;
+      OUS_ZW_ACQ_LIMIT: v = 32'h0100_0200;
+      OUS_ZW_ACQ_REF: v = 32'h0000_2000;
+      OUS_ZW_OFFSET: v = '0;
+      default:
+      if (w >= OUS_ZW_FSE_TAP0 && w < OUS_ZW_FSE_TAP0 + 8) begin
+        v[9:0]   = taps[2*(w-OUS_ZW_FSE_TAP0)];
+        v[25:16] = taps[2*(w-OUS_ZW_FSE_TAP0)+1];
+      end else if (w >= OUS_ZW_JEQ_TAP0 && w < OUS_ZW_JEQ_TAP0 + 5) begin
+        v = (w == OUS_ZW_JEQ_TAP0 + 2) ? 32'h0000_0100 : 32'h0;
+      end else v = reserved[w];
+    endcase
+    return v;
+  endfunction
+endclass
+
+class ous_regs;
+  ous_apb_master apb;
+  int poll_limit;
+
+  function new(ous_apb_master apb);
+    this.apb   = apb;
+    poll_limit = 400;
+  endfunction
+
+  static function bit [11:0] zone_addr(int zone, int word);
+    return OUS_ZONE_BASE + 12'(128 * zone + 4 * word);
+  endfunction
+
+  task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    apb.write(addr, data, strb);
+  endtask
+
+  task read(bit [11:0] addr, output bit [31:0] data);
+    apb.read(addr, data);
+  endtask
+
+  // Fill the shadow bank of a zone
+  task write_zone(int zone, ous_zone_cfg cfg);
+    for (int w = 0; w < OUS_ZONE_WORDS; w++) apb.write(zone_addr(zone, w), cfg.word(w));
+  endtask
+
+  task commit(int zone);
+    apb.write(OUS_REG_ZONE_COMMIT, 32'(zone));
+  endtask
+
+  // Wait until the staging holds a valid copy of the zone
+  task wait_staged(int zone, output bit ok);
+    bit [31:0] v;
+    ok = 1'b0;
+    for (int n = 0; n < poll_limit; n++) begin
+      apb.read(OUS_REG_SEQ_STATUS, v);
+      if (v[OUS_SEQ_ZONE_LSB+:4] == 4'(zone) && v[OUS_SEQ_VALID] && !v[OUS_SEQ_STALE] &&
+          !v[OUS_SEQ_COPY]) begin
+        ok = 1'b1;
+        return;
+      end
+    end
+    ous_report::error("regs", $sformatf("zone %0d never staged", zone));
+  endtask
+
+  // Poll STATUS until a staging copy has completed, then clear the bit
+  task wait_copy_done(output bit ok);
+    bit [31:0] v;
+    ok = 1'b0;
+    for (int n = 0; n < poll_limit; n++) begin
+      apb.read(OUS_REG_STATUS, v);
+      if (v[OUS_ST_COPY_DONE]) begin
+        apb.write(OUS_REG_STATUS, 32'(1) << OUS_ST_COPY_DONE);
+        ok = 1'b1;
+        return;
+      end
+    end
+    ous_report::error("regs", "no COPY_DONE");
+  endtask
+
+  // Write, commit and, for the selected zone, wait for its copy
+  task program_zone(int zone, ous_zone_cfg cfg, bit wait_copy = 1'b1);
+    bit ok;
+    write_zone(zone, cfg);
+    if (wait_copy) apb.write(OUS_REG_STATUS, 32'(1) << OUS_ST_COPY_DONE);
+    commit(zone);
+    if (wait_copy) begin
+      wait_copy_done(ok);
+      wait_staged(zone, ok);
+    end
+  endtask
+
+  task set_sync(bit [31:0] pattern, bit enable, int tolerance, int first, int length);
+    apb.write(OUS_REG_SYNC_PATTERN, pattern);
+    apb.write(OUS_REG_SYNC_CTRL, {18'h0, 6'(tolerance), 7'h0, enable});
+    apb.write(OUS_REG_SYNC_WINDOW, {16'(length), 16'(first)});
+  endtask
+
+  task clear_status();
+    apb.write(OUS_REG_STATUS, 32'h3FF);
+  endtask
+endclass

@@ -1,0 +1,92 @@
+# Top-level tests of ous_1r, in the simulator and under Verilator
+
+TB_DIR := dv/tb
+TB_BUILD := $(BUILD)/tb
+TB_VLT_BUILD := $(BUILD)/tb_vlt
+TB_FILES := $(TB_DIR)/tb.f
+TB_TOP := ous_tb_top
+TB_DUT := ous_1r
+TB_JOBS ?= 2
+
+# test:seed pairs; TB_RAND_RUNS start from a random register state
+TB_RUNS := regs:1 zero_phase:2 seven:3 sync_window:4 sync_end:5 osr125:6 osr200:7 osr333:8 \
+	osr_switch:9 conflicts:10 backpressure:11 long_stall:12 close_lost:13 reset_mid:14 \
+	phase_clamp:15 loop_latency:16 random:17 random:18 seq_stress:1 seq_stress:2 \
+	seq_stress:3 copy_edges:19 hold:20 step_sat:21
+TB_RAND_RUNS := random_init:31 random_init:40
+
+# One run: prints its verdict line and leaves a log
+define tb_one
+test=$${1%%:*}; seed=$${1##*:}; mode=$$2; log=$(TB_BUILD)/$$test-$$seed.log; \
+if [ "$$mode" = rand ]; then \
+  $(call sim_run_rand,$(TB_FILES),$(TB_TOP),$$seed,$(TB_DUT),+TEST=$$test +SEED=$$seed) >$$log 2>&1; \
+else \
+  $(call sim_run,$(TB_FILES),$(TB_TOP),$$seed,+TEST=$$test +SEED=$$seed) >$$log 2>&1; \
+fi; \
+status=$$?; \
+if [ $$status -eq 0 ] && grep -q "^PASS $$test seed $$seed" $$log; then \
+  echo "PASS $$test seed $$seed"; \
+else \
+  echo "FAIL $$test seed $$seed ($$log)"; \
+  grep -q -E "^(FAIL|ERROR)" $$log && grep -m 3 -E "^(FAIL|ERROR)" $$log | sed 's/^/    /' || tail -n 5 $$log | sed 's/^/    /'; \
+fi
+endef
+export TB_ONE_SCRIPT = $(tb_one)
+
+.PHONY: test-top test-top-vlt
+
+test-top:
+	@mkdir -p $(TB_BUILD)
+	@rm -f $(TB_BUILD)/verdicts.txt
+	@( for run in $(TB_RUNS); do echo "$$run plain"; done; \
+	   for run in $(TB_RAND_RUNS); do echo "$$run rand"; done ) | \
+	  xargs -P $(TB_JOBS) -L 1 bash -c "$$TB_ONE_SCRIPT" tb_one | tee $(TB_BUILD)/verdicts.txt
+	@pass=$$(grep -c '^PASS' $(TB_BUILD)/verdicts.txt); fail=$$(grep -c '^FAIL' $(TB_BUILD)/verdicts.txt); \
+	  total=$$(( $(words $(TB_RUNS)) + $(words $(TB_RAND_RUNS)) )); \
+	  missing=$$(( total - pass - fail )); fail=$$(( fail + missing )); \
+	  for run in $(TB_RUNS) $(TB_RAND_RUNS); do \
+	    grep -q -E "^(PASS|FAIL) $${run%%:*} seed $${run##*:}( |$$)" $(TB_BUILD)/verdicts.txt || \
+	      echo "FAIL $$run: no verdict"; \
+	  done; \
+	  grep -h '^MEASURE' $(TB_BUILD)/*.log 2>/dev/null | sort -u; \
+	  echo "$$pass passed, $$fail failed"; \
+	  [ $$fail -eq 0 ]
+
+# Verilator: one coverage build, one build from a random initial state
+TB_VLT_FLAGS := --binary --timing --assert --timescale 1ns/1ps --coverage-line --coverage-user \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -j $(TB_JOBS) --top-module $(TB_TOP)
+
+define tb_vlt_one
+test=$${1%%:*}; seed=$${1##*:}; mode=$$2; log=$(TB_VLT_BUILD)/$$test-$$seed.log; \
+bin=$(TB_VLT_BUILD)/obj/tb; extra=""; \
+if [ "$$mode" = rand ]; then bin=$(TB_VLT_BUILD)/obj_rand/tb; extra="+verilator+rand+reset+2"; fi; \
+$$bin +TEST=$$test +SEED=$$seed +verilator+seed+$$seed $$extra \
+  +verilator+coverage+file+$(TB_VLT_BUILD)/cov-$$test-$$seed.dat >$$log 2>&1; \
+status=$$?; \
+if [ $$status -eq 0 ] && grep -q "^PASS $$test seed $$seed" $$log; then \
+  echo "PASS $$test seed $$seed"; \
+else \
+  echo "FAIL $$test seed $$seed ($$log)"; \
+  grep -q -E "^(FAIL|ERROR|%Error)" $$log && grep -m 3 -E "^(FAIL|ERROR|%Error)" $$log | sed 's/^/    /' || tail -n 5 $$log | sed 's/^/    /'; \
+fi
+endef
+export TB_VLT_ONE_SCRIPT = $(tb_vlt_one)
+
+test-top-vlt:
+	@mkdir -p $(TB_VLT_BUILD)
+	@rm -f $(TB_VLT_BUILD)/verdicts.txt $(TB_VLT_BUILD)/cov-*.dat
+	@verilator $(TB_VLT_FLAGS) -f $(TB_FILES) -Mdir $(TB_VLT_BUILD)/obj -o tb \
+	  > $(TB_VLT_BUILD)/build.log 2>&1 || { tail -n 40 $(TB_VLT_BUILD)/build.log; echo "0 passed, 1 failed"; exit 1; }
+	@verilator $(TB_VLT_FLAGS) --x-assign unique --x-initial unique -f $(TB_FILES) \
+	  -Mdir $(TB_VLT_BUILD)/obj_rand -o tb \
+	  > $(TB_VLT_BUILD)/build_rand.log 2>&1 || { tail -n 40 $(TB_VLT_BUILD)/build_rand.log; echo "0 passed, 1 failed"; exit 1; }
+	@( for run in $(TB_RUNS); do echo "$$run plain"; done; \
+	   for run in $(TB_RAND_RUNS); do echo "$$run rand"; done ) | \
+	  xargs -P $(TB_JOBS) -L 1 bash -c "$$TB_VLT_ONE_SCRIPT" tb_vlt_one | tee $(TB_VLT_BUILD)/verdicts.txt
+	@verilator_coverage --write $(TB_VLT_BUILD)/coverage.dat $(TB_VLT_BUILD)/cov-*.dat \
+	  > $(TB_VLT_BUILD)/coverage.txt 2>&1 || true
+	@pass=$$(grep -c '^PASS' $(TB_VLT_BUILD)/verdicts.txt); fail=$$(grep -c '^FAIL' $(TB_VLT_BUILD)/verdicts.txt); \
+	  total=$$(( $(words $(TB_RUNS)) + $(words $(TB_RAND_RUNS)) )); \
+	  fail=$$(( total - pass )); \
+	  echo "$$pass passed, $$fail failed"; \
+	  [ $$fail -eq 0 ]
