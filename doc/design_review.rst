@@ -60,10 +60,10 @@ Second review
 ===== ==================================== ======== ===================================== ==============================
 case  failing case                         severity fix                                   covered by
 ===== ==================================== ======== ===================================== ==============================
-R2-1  A weak but healthy sector raised     high     The dropout detector measures the     model self-test (dropout on
-      the dropout flag on the same mean             magnitude before the gain, so a weak  the pre-gain magnitude); a
-      magnitude that the gain loop used,            signal is never held against the      top-level weak-sector test is
-      so hold froze the gain that would             loop that would level it.             still to be written
+R2-1  A weak but healthy sector raised     high     The dropout detector measures the     top-level ``weak_sector`` (a
+      the dropout flag on the same mean             magnitude before the gain, so a weak  strong then a third-amplitude
+      magnitude that the gain loop used,            signal is never held against the      sector, no hold, gain
+      so hold froze the gain that would             loop that would level it.             levelled); model self-test
       have levelled it.
 R2-2  Hold on the start beat kept the old  high     The start-beat load of the zone step  itp unit ``start_hold``
       step, so acquisition would predict            has priority over hold, and that

@@ -793,6 +793,59 @@ class ous_tests;
                 "about four samples a beat delivered through hold");
   endtask
 
+  // A weak but healthy sector after a strong one. The dropout threshold sits
+  // below the weak sector's magnitude before the gain, so the gain loop must
+  // level it without any hold.
+  task t_weak_sector();
+    ous_zone_cfg cfg;
+    bit [31:0] info;
+    bit [31:0] status;
+    bit [47:0] b;
+    real amplitude[2];
+    real x;
+    real head;
+    real tail;
+    int n;
+    amplitude = '{21.0, 7.0};
+    cfg = new();
+    cfg.transparent(STEP_200);
+    cfg.gain_loop  = 1'b1;
+    cfg.gain_ref   = 8'd40;
+    cfg.gain_shift = 4'd6;
+    cfg.gain_load  = 1'b0;
+    install_zone(0, cfg);
+    env.regs.write(OUS_REG_DROPOUT_CTRL, {8'h0, 8'd3, 2'h0, 14'd300});
+    env.regs.clear_status();
+    foreach (amplitude[k]) begin
+      for (int m = 0; m < 3; m++) env.adc.queue.push_back('0);
+      for (int m = 0; m < 160; m++) begin
+        for (int i = 0; i < OUS_LANES; i++) begin
+          x = amplitude[k] * $sin(2.0 * 3.14159265358979 * (real'(OUS_LANES * m + i) + 0.5) / 8.0);
+          b[6*i+:6] = 6'($rtoi(x < 0.0 ? x - 0.5 : x + 0.5));
+        end
+        env.adc.queue.push_back(b);
+      end
+      env.gate_after(3, 160);
+      env.drain();
+    end
+    sector_report(info, status);
+    expect_true(!status[OUS_ST_HOLD], "no hold on the weak sector");
+    expect_equal(env.sb.hold_events, 0, "hold events seen by the model");
+    expect_equal(env.sb.rx.size(), 2, "sectors received");
+    if (env.sb.rx.size() == 2) begin
+      n = env.sb.rx[1].count();
+      head = 0.0;
+      tail = 0.0;
+      for (int k = 0; k < 64 && k < n; k++) begin
+        head += $itor($signed(env.sb.rx[1].sample[k]) < 0 ? -$signed(env.sb.rx[1].sample[k]) :
+                      $signed(env.sb.rx[1].sample[k]));
+        tail += $itor($signed(env.sb.rx[1].sample[n-1-k]) < 0 ? -$signed(env.sb.rx[1].sample[n-1-k]) :
+                      $signed(env.sb.rx[1].sample[n-1-k]));
+      end
+      expect_true(n > 128 && tail > 2.0 * head, "the gain loop levelled the weak sector");
+    end
+  endtask
+
   // Step register driven into its limits. With a ramp that stays above
   // zero every decision is +1, so the detector sum has the sign of the
   // slope: a rising ramp pushes the step up, a falling one down.
@@ -1277,6 +1330,7 @@ class ous_tests;
       "copy_edges": t_copy_edges();
       "hold": t_hold();
       "step_sat": t_step_sat();
+      "weak_sector": t_weak_sector();
       default: known = 1'b0;
     endcase
   endtask
