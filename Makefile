@@ -44,12 +44,12 @@ synth:
 	done
 
 # Unit, model and top-level tests
--include dv/unit/itp/itp.mk
--include dv/unit/pck/pck.mk
--include dv/tb/model/model.mk
--include dv/tb/tb.mk
--include dv/tb/targets/targets.mk
--include formal/pck/formal.mk
+include dv/unit/itp/itp.mk
+include dv/unit/pck/pck.mk
+include dv/tb/model/model.mk
+include dv/tb/tb.mk
+include dv/tb/targets/targets.mk
+include formal/pck/formal.mk
 
 test: test-itp test-pck test-model test-top targets formal-pck
 
@@ -57,7 +57,7 @@ clean:
 	rm -rf $(BUILD)
 
 # Everything CI runs, with one closing count
-CI_TARGETS := lint elab test-model test-itp test-pck formal-pck test-top targets
+CI_TARGETS := lint elab test-model test-itp test-pck formal-pck test-top targets-selftest targets mutants
 
 .PHONY: ci
 ci:

@@ -266,6 +266,14 @@ def main():
     if args.summary:
         with open(args.summary, "w") as handle:
             json.dump({"rows": rows, "results": results}, handle, indent=1, default=float)
+
+    # A missed target is a known issue; a sample that differs from the Python
+    # datapath is a fault, and so is a comparison that could not run
+    if args.compare:
+        exact = [r for r in results if r.get("python_first_difference", 0) == -1]
+        print("targets: %d passed, %d failed" % (len(exact), len(results) - len(exact)))
+        if len(exact) != len(results) or not results:
+            return 1
     return 0
 
 
