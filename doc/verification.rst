@@ -1,0 +1,110 @@
+Verification
+============
+
+The block is verified against one transaction-level reference model that
+was written from the specification without reading the RTL. Where the model
+and the RTL disagreed, the specification decided which one was changed, and
+the specification was settled first where it was silent. Expected values
+come only from the models, never from the design.
+
+Environment
+-----------
+
+The top-level testbench (dv/tb) is class-based, constrained-random
+SystemVerilog. It runs in the simulator and compiles under Verilator 5,
+which measures line coverage. It contains:
+
+- interfaces and drivers for the ADC beat, the read gate and zone select,
+  APB (with the slave's wait states) and an AXI4-Stream sink with random
+  and long backpressure;
+- a channel class that builds Lorentzian readback with real arithmetic
+  (PW50/T, jitter, noise at a given peak SNR, frequency offset, clock
+  offset, speed modulation, asperities and dropouts);
+- the datapath model (dv/tb/model), cycle-stepped and bit-exact from the
+  ADC beat to the bus that enters the packer, with every loop latency;
+- a control and packer model (register file, two-bank zone table, staging
+  copy timing, read-gate sequencer, status and interrupt, packer and FIFO
+  with drops and pending closes) driven by the observed TREADY handshakes;
+- a scoreboard that compares every stream beat (TDATA, TUSER, TKEEP, TLAST),
+  every register read and PSLVERR, and status and ``irq``;
+- a cycle watchdog that fails a test that hangs.
+
+A NumPy floating-point model (dv/model) with ideal band-limited
+interpolation at the true bit instants replays dumped stimuli for the
+requirement targets. Its results are on the results page.
+
+Bound checkers (dv/sva) carry the invariants as concurrent assertions:
+one slot per NCO instant, phase continuity except at an epoch change, the
+step frozen under hold, strictly increasing timestamps, AXI4-Stream and APB
+rules, FIFO never written full or read empty, TLAST count against closes,
+at most one sync verdict per sector.
+
+Test suites
+-----------
+
+==================== ============================== =================================================
+make target          what runs                      checks
+==================== ============================== =================================================
+``test-top``         27 top-level runs of ous_1r    every stream beat, register read and status bit
+                     on fixed seeds, two of them    against the models, with the bound checkers on
+                     from a random register state
+``test-top-vlt``     the same runs under Verilator  as above, with line coverage
+``test-itp``         16 unit runs of ous_itp        every slot, lane, mu, index, epoch, P, C and S
+                                                    against an independent model
+``test-pck``         20 unit runs of ous_pck        every stream beat and event against an
+                                                    independent model
+``test-model``       the datapath model self-test   properties that follow from the specification
+``formal-pck``       the packer proof at 4 lanes    order (unbounded), frame, size and drain
+                                                    (bounded, see the packer note)
+``targets``          48 seeded sectors              samples and decisions bit-exact against the
+                                                    Python datapath; requirement targets against
+                                                    the float model (misses listed, not failed)
+``targets-selftest`` the harness self-test          channel, noise, interpolator and estimator
+``mutants``          one-line RTL faults            each must make its test fail
+==================== ============================== =================================================
+
+Top-level tests
+---------------
+
+============== ===================================================================
+test           case
+============== ===================================================================
+regs           register reset values, access types, PSTRB, PSLVERR, W1C, irq
+zero_phase     an NCO instant exactly on a lane boundary with zero phase
+seven          seven bauds in one cycle followed by none
+sync_window    sync mark at the first and last window positions and one outside
+sync_end       a sector ending with the window open, one ending before the window
+               opens, a mark inside the window, sync disabled
+osr125/200/333 readback sectors in acquisition bypass at OSR 1.25, 2.0, 3.33
+osr_switch     back-to-back sectors between the extreme steps, sync index and baud
+               count exact from baud 0
+conflicts      zone select changing in the rise cycle, commit of the staged zone
+               during a copy, APB during a copy, read gates during a copy, on an
+               invalid zone and while stale
+copy_edges     read gates and accesses at the first and last cycles of a copy
+seq_stress     random gates, selects, commits and invalidations against the
+               sequencer model
+backpressure   random backpressure on the stream
+long_stall     a stall longer than the FIFO across several sectors
+close_lost     one-cycle read gates under a long stall, pending closes up to 255
+reset_mid      reset alone in mid-traffic, then an APB access and a read gate in
+               the first cycle after reset
+random_init    a start from a random register state
+phase_clamp    the phase clamp at S = 3.33 with a large positive adjustment
+loop_latency   interpolator output to NCO and NCO to NCO latencies, measured
+hold           asperity and dropout holds in tracking
+step_sat       the step register driven into both limits
+weak_sector    a third-amplitude sector after a strong one: no hold, and the gain
+               loop levels it
+random         random sectors, zones, backpressure and register traffic
+============== ===================================================================
+
+Mutation testing
+----------------
+
+The mutation table (dv/mutants/mutants.tsv) holds deliberate test bugs: one
+-line faults drawn with ``shuf`` by scripts/mutants.py from the RTL of the
+units whose own tests pass, half of them in control logic. Each is applied
+to a copy of the repository and run against the make target in its row;
+the run counts only when that target passes on an unmutated copy. A build
+error or a time-out is never a kill.
