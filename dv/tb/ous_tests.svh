@@ -846,6 +846,42 @@ class ous_tests;
     end
   endtask
 
+  // Gain accumulator driven into both clamps: a loud tone against a zero
+  // reference, then a quiet one against the largest reference
+  task t_gain_limits();
+    ous_zone_cfg cfg;
+    bit [31:0] info;
+    bit [31:0] status;
+    bit [47:0] b;
+    real amplitude[2];
+    bit [7:0] reference[2];
+    real x;
+    amplitude = '{24.0, 2.0};
+    reference = '{8'd0, 8'd255};
+    foreach (amplitude[k]) begin
+      cfg = new();
+      cfg.transparent(STEP_200);
+      cfg.gain_loop  = 1'b1;
+      cfg.gain_ref   = reference[k];
+      cfg.gain_shift = 4'd0;
+      cfg.gain_load  = 1'b1;
+      install_zone(k, cfg);
+      env.select_zone(k);
+      for (int m = 0; m < 3; m++) env.adc.queue.push_back('0);
+      for (int m = 0; m < 60; m++) begin
+        for (int i = 0; i < OUS_LANES; i++) begin
+          x = amplitude[k] * $sin(2.0 * 3.14159265358979 * (real'(OUS_LANES * m + i) + 0.5) / 8.0);
+          b[6*i+:6] = 6'($rtoi(x < 0.0 ? x - 0.5 : x + 0.5));
+        end
+        env.adc.queue.push_back(b);
+      end
+      env.gate_after(3, 60);
+      env.drain();
+      sector_report(info, status);
+    end
+    expect_equal(env.sb.rx.size(), 2, "sectors received");
+  endtask
+
   // Step register driven into its limits. With a ramp that stays above
   // zero every decision is +1, so the detector sum has the sign of the
   // slope: a rising ramp pushes the step up, a falling one down.
@@ -1050,6 +1086,7 @@ class ous_tests;
 
   task t_reset_mid();
     bit [31:0] v;
+    bit [31:0] seq;
     bit [31:0] info;
     bit [31:0] status;
     int n;
@@ -1072,15 +1109,22 @@ class ous_tests;
     env.gate.set_gate(1'b0);
     n = env.sb.rx.size();
     env.reset_release();
+    // The gate stays high long enough for a second read: no copy can start
+    // then, so SEQ_STATUS still shows the state that reset left
     fork
-      env.regs.read(OUS_REG_ID, v);
+      begin
+        env.regs.read(OUS_REG_ID, v);
+        env.regs.read(OUS_REG_SEQ_STATUS, seq);
+      end
       begin
         env.gate.set_gate(1'b1);
-        env.cycles(6);
+        env.cycles(20);
         env.gate.set_gate(1'b0);
       end
     join
     expect_equal(v, OUS_ID_VALUE, "ID read in the first cycle after reset");
+    expect_equal(seq[OUS_SEQ_VALID], 0, "staged zone valid after reset");
+    expect_equal(seq[OUS_SEQ_STALE], 1, "staging stale after reset");
     env.drain();
     expect_true(env.sb.rx.size() == n + 1 && env.sb.rx[n].bad && env.sb.rx[n].count() == 0,
                 "read gate in the first cycle after reset is not a zone error");
@@ -1331,6 +1375,7 @@ class ous_tests;
       "hold": t_hold();
       "step_sat": t_step_sat();
       "weak_sector": t_weak_sector();
+      "gain_limits": t_gain_limits();
       default: known = 1'b0;
     endcase
   endtask
