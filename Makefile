@@ -67,3 +67,8 @@ ci:
 .PHONY: mutants
 mutants:
 	@python3 scripts/mutants.py run
+
+# Line and branch coverage of the RTL by the top-level tests under Verilator
+.PHONY: coverage
+coverage: test-top-vlt
+	@python3 scripts/coverage_summary.py $(BUILD)/tb_vlt/coverage.dat 90
