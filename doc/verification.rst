@@ -45,7 +45,7 @@ Test suites
 ==================== ============================== =================================================
 make target          what runs                      checks
 ==================== ============================== =================================================
-``test-top``         27 top-level runs of ous_1r    every stream beat, register read and status bit
+``test-top``         28 top-level runs of ous_1r    every stream beat, register read and status bit
                      on fixed seeds, two of them    against the models, with the bound checkers on
                      from a random register state
 ``test-top-vlt``     the same runs under Verilator  as above, with line coverage
@@ -108,3 +108,9 @@ units whose own tests pass, half of them in control logic. Each is applied
 to a copy of the repository and run against the make target in its row;
 the run counts only when that target passes on an unmutated copy. A build
 error or a time-out is never a kill.
+
+The table holds 18 rows drawn for ``ous_itp``, ``ous_pck``, ``ous_tl``,
+``ous_sm``, ``ous_ctl`` and ``ous_fe``, in proportion to their size. In the
+last ``make mutants`` run 16 were killed and 2 are waived as equivalent at
+the ports, each with its reason in the table. Rows for the equalizer, the
+acquisition unit, LMS and the second reader come with those units.
