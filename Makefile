@@ -50,6 +50,7 @@ include dv/tb/model/model.mk
 include dv/tb/tb.mk
 include dv/tb/targets/targets.mk
 include formal/pck/formal.mk
+include dv/model/loop.mk
 
 test: test-itp test-pck test-model test-top targets formal-pck
 

@@ -61,9 +61,14 @@ The harness (``dv/model/ous_sectors.py``) programs one zone per sector.
   modulation are left to the tracking loop.
 - Loop. The loop closes in acquisition-bypass mode at baud 16. The shifts
   come from the expected detector gain (2T preamble for gears 0 and 1,
-  random data for gear 2) so that a phase error shrinks by 1/8 per NCO beat
-  in gears 0 and 1 and by 1/16 in gear 2, with an integral gain of 1/8 of the
-  square of that. Gear 1 starts at baud 192 and gear 2 at baud 320.
+  random data for gear 2). In gears 0 and 1 a phase error shrinks by 1/16
+  per NCO beat, with an integral gain of 1/8 (gear 0) and 1/4 (gear 1) of
+  the square of that. In gear 2 it shrinks by 1/80 per baud, which is
+  ``8 / (80 OSR)`` per beat, with an integral gain of 1/4 of the square of
+  the per-beat figure. Gear 1 starts at baud 192 and gear 2 at baud 320.
+  Each gain is rounded to the nearest power of two. With a PW50/T of 2.1,
+  for example, the gear 2 shifts (kp, ki) are (9, 7) at OSR 1.25 and 3.33
+  and (8, 7) at OSR 2.00.
 - Sync mark. Tolerance 6, window from baud 272 for 96 bauds.
 
 Bypass mode has no zero-phase start, and from a random NCO phase the
@@ -129,19 +134,19 @@ acquisition phase error      at most 4 % of T in    not measured, acquisition no
                              99 % of sectors        not built                 not built
 acquisition frequency error  at most 100 ppm in     not measured, acquisition not measured, acquisition
                              99 % of sectors        not built                 not built
-tracking RMS timing error    at most 0.03 T         median 0.081 T, worst     median 0.080 T, worst
-                                                    0.47 T, met in 0 sectors  0.46 T, met in 0 sectors
-cycle slips                  none                   62 in 15 sectors          1,831 in 514 sectors
-output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 3 of 16, worst     met in 229 of 432, worst
-                             model                  loss 2.09 dB              loss 3.52 dB
-output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 10 of 16, worst    met in 599 of 888, worst
-                             model                  loss 2.83 dB              loss 9.28 dB
-output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 6 of 16, worst     met in 396 of 680, worst
-                             model                  loss 8.25 dB              loss 9.63 dB
-sync index                   exact                  exact in 44 of 48,        exact in 1,804 of 2,000,
-                                                    no mark in 4              no mark in 140
-sync fractional phase        within 1/32 T of the   met in 13 of 44, worst    met in 532 of 1,860, worst
-                             model                  0.18 T                    37.60 T
+tracking RMS timing error    at most 0.03 T         median 0.070 T, worst     median 0.068 T, worst
+                                                    0.35 T, met in 0 sectors  0.39 T, met in 5 sectors
+cycle slips                  none                   18 in 6 sectors           1,131 in 395 sectors
+output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 6 of 16, worst     met in 272 of 432, worst
+                             model                  loss 2.09 dB              loss 3.65 dB
+output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 12 of 16, worst    met in 638 of 888, worst
+                             model                  loss 3.49 dB              loss 6.90 dB
+output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 14 of 16, worst    met in 510 of 680, worst
+                             model                  loss 1.23 dB              loss 6.48 dB
+sync index                   exact                  exact in 46 of 48,        exact in 1,880 of 2,000,
+                                                    no mark in 1, off in 1    no mark in 98, off in 22
+sync fractional phase        within 1/32 T of the   met in 24 of 47, worst    met in 736 of 1,902, worst
+                             model                  0.27 T                    52.06 T
 ============================ ====================== ========================= =========================
 
 The model's output SNR is about 8 dB in every OSR band, and the sectors
@@ -152,22 +157,81 @@ fault. Both targets also run the Python copy of the datapath formats
 (``dv/model/ous_fixed.py``, written from the datapath specification) on
 every dump from the same NCO phase, and its samples and decisions match the
 block's exactly, baud for baud, in all 48 sectors of the reduced set and
-1,908 of the full set. In the other 92 the two differ at isolated bauds by
-one LSB of the stream sample. The first of them in sector 64 is baud 31,
-in beat 11, before the first loop correction reaches the NCO in beat 14,
-so both runs sample at the same instant there (lane 0, mu 26). From the
-dumped ADC codes the specification gives equalizer samples -431, -291, -66
-and 135 around it, an interpolated sample of -204 and a stream sample of
--51, and the block delivers -50. This is an open issue between the RTL and the specification.
-It changed the RMS error by more than 0.005 T or the SNR by more than
-0.05 dB in only 3 sectors. A sector that tracks loses a few tenths of a dB
-against the model (a median of 0.31 dB over the 1,486 sectors of the full
+all 2,000 of the full set. A sector that tracks loses a few tenths of a dB
+against the model (a median of 0.25 dB over the 1,605 sectors of the full
 set without a slip), and about 0.2 dB of that at OSR 1.25 is the
 interpolator's own error (see the word-length study). Even without a slip
-the RMS timing error has a median of 0.070 T and is never below 0.035 T,
+the RMS timing error has a median of 0.061 T and is never below 0.028 T,
 so the tracking loop as programmed here does not reach 0.03 T at 16 dB.
-The loop gains follow the rule above. A handful of other settings, tried
-on other seeds with the Python datapath, did no better.
+The loop gains follow the rule above, which came from the study below.
+
+Loop gains
+----------
+
+We chose the loop programming with ``make study-loop``. It writes a sector
+list drawn like the full set (240 sectors, seed 3), has the channel bench
+dump the ADC codes, and runs the Python copy of the datapath on every dump
+with each candidate program, placed on the NCO as the bench does. Only the
+loop words change between candidates, so they all see the same samples.
+The instants are known in the Python run, so the RMS timing error is taken
+from them over the same 16-baud groups, while slips and SNR loss are
+measured as in the targets. We ranked the programs by the number of
+sectors with a slip and then by the median RMS error.
+
+A gain per beat is the fraction of a phase error removed per NCO beat,
+and a gain per baud is scaled by the bauds in a beat at the sector's OSR.
+The integral gain is given in parentheses as a fraction of the square of
+the per-beat gain, and it is 1/8 in gear 0 in every program.
+
+======================= ======================= ======================= ========= ====== ========== ===========
+gear 0                  gear 1 (integral)       gear 2 (integral)       sectors   slips  median     SNR within
+                                                                        with slip        RMS error  0.5 dB
+======================= ======================= ======================= ========= ====== ========== ===========
+1/16 per beat           1/16 per beat (1/4)     1/80 per baud (1/4)     45        115    0.068 T    172
+1/16 per beat           1/32 per beat (1/4)     1/80 per baud (1/4)     50        142    0.068 T    170
+1/16 per beat           1/16 per beat (1/4)     1/96 per baud (1/2)     50        181    0.072 T    163
+1/16 per beat           1/32 per beat (1/4)     1/96 per baud (1/4)     51        109    0.069 T    166
+1/8 per beat            1/16 per beat (1/4)     1/96 per baud (1/4)     52        154    0.071 T    165
+1/8 per beat            1/8 per beat (1/8)      1/16 per beat (1/8)     58        189    0.078 T    154
+======================= ======================= ======================= ========= ====== ========== ===========
+
+The first row is the rule of the harness, and the last row gives every
+gear the same per-beat gain as a reference. Gear 1 starts at baud 192 and
+gear 2 at baud 320 in every row.
+
+These programs led two earlier sweeps on another 120 sectors
+(``make study-loop LOOP_SEED=2 LOOP_SECTORS=120``, first with
+``LOOP_SWEEP=tracking`` and then with ``LOOP_SWEEP=gears``). There the
+reference program slips in 34 sectors with a median RMS error of 0.080 T,
+and the harness rule in 29 with 0.069 T.
+
+- Tracking gear. With gears 0 and 1 at 1/8 per beat, no gear 2 setting
+  brought the sectors with a slip below 30 of 120. A narrower gear 2 falls
+  behind the speed modulation and the clock offset. At 1/64 or 1/128 per
+  beat the median error grew to 0.19 to 0.25 T, and a per-beat gain is
+  narrowest in bits at OSR 1.25, where a beat holds 6.4 bauds. A larger
+  integral gain fails the other way (at 1/16 per beat with the integral at
+  the full square, 105 of 120 sectors slip). Setting gear 2 per baud, at
+  1/80 to 1/96 with the integral at 1/4 of the square, lowered the median
+  error to about 0.074 T.
+- Preamble gears. A narrower gear 1 (1/16 or 1/32 per beat, with gear 0
+  at 1/8 or 1/16) was worth a few sectors and another 0.005 T. Moving
+  gear 1 to baud 128 or gear 2 to baud 288 made no consistent difference.
+
+The first five programs of the table lie within three sectors of each
+other on the set of 120 and within seven on the set of 240, and their
+order differs between the sets (on the set of 120 the harness rule has 29
+sectors with a slip and the best of them 26), so we took the leader of
+the larger set.
+
+We traced one slipping sector of the reference program at OSR 3.10. While
+the loop tracked within 0.15 T, the tentative decisions were already wrong
+in 6 to 27 % of the bauds. Once the error passed about 0.2 T half the
+decisions were wrong, the detector lost its gain, and the NCO ran off by
+about 3,000 ppm for the rest of the sector (eight slips). We do not expect
+any choice of gains to remove the slips at 16 dB with decisions this poor,
+and the programs above leave about one sector in five with a slip and a
+median RMS error near 0.068 T.
 
 Clock offset
 ------------
@@ -182,31 +246,31 @@ datapath, and every figure of its table equals the block's.
 OSR   ppm   model SNR   block SNR   worst loss     slips mean RMS
                         (mean)      (one sector)         error
 ===== ===== =========== =========== ============== ===== ===========
-1.25  0     7.79 dB     7.45 dB     0.40 dB        0     0.058 T
-1.25  100   8.15 dB     7.75 dB     0.49 dB        0     0.052 T
-1.25  200   7.56 dB     7.16 dB     0.61 dB        0     0.067 T
-1.25  300   8.25 dB     7.87 dB     0.54 dB        0     0.051 T
-1.25  400   7.44 dB     7.08 dB     0.51 dB        0     0.063 T
-1.25  500   8.66 dB     8.09 dB     0.76 dB        0     0.070 T
-2.00  0     7.83 dB     7.60 dB     0.32 dB        0     0.065 T
-2.00  100   8.23 dB     8.04 dB     0.24 dB        0     0.059 T
-2.00  200   7.94 dB     7.71 dB     0.36 dB        0     0.060 T
-2.00  300   7.64 dB     7.10 dB     1.11 dB        0     0.102 T
-2.00  400   7.74 dB     7.40 dB     0.72 dB        0     0.082 T
-2.00  500   7.64 dB     7.27 dB     0.70 dB        0     0.085 T
-3.33  0     8.32 dB     7.53 dB     1.38 dB        1     0.118 T
-3.33  100   7.77 dB     6.86 dB     2.54 dB        8     0.130 T
-3.33  200   8.04 dB     5.96 dB     7.00 dB        10    0.162 T
-3.33  300   7.44 dB     5.50 dB     6.02 dB        14    0.181 T
-3.33  400   7.55 dB     6.31 dB     2.86 dB        11    0.171 T
-3.33  500   7.28 dB     4.29 dB     6.93 dB        20    0.280 T
+1.25  0     7.79 dB     7.36 dB     0.44 dB        0     0.072 T
+1.25  100   8.15 dB     7.68 dB     0.55 dB        0     0.068 T
+1.25  200   7.56 dB     6.31 dB     3.12 dB        7     0.155 T
+1.25  300   8.25 dB     7.71 dB     0.79 dB        0     0.076 T
+1.25  400   7.44 dB     6.84 dB     1.15 dB        0     0.092 T
+1.25  500   8.66 dB     8.10 dB     0.66 dB        0     0.070 T
+2.00  0     7.83 dB     7.24 dB     1.84 dB        3     0.103 T
+2.00  100   8.23 dB     8.06 dB     0.24 dB        0     0.058 T
+2.00  200   7.94 dB     7.70 dB     0.36 dB        0     0.061 T
+2.00  300   7.64 dB     7.08 dB     1.24 dB        0     0.102 T
+2.00  400   7.74 dB     7.42 dB     0.73 dB        0     0.077 T
+2.00  500   7.64 dB     7.23 dB     0.83 dB        0     0.087 T
+3.33  0     8.32 dB     7.91 dB     1.26 dB        0     0.076 T
+3.33  100   7.77 dB     7.52 dB     0.55 dB        0     0.066 T
+3.33  200   8.04 dB     7.80 dB     0.45 dB        0     0.067 T
+3.33  300   7.44 dB     6.56 dB     2.91 dB        7     0.125 T
+3.33  400   7.55 dB     7.08 dB     1.38 dB        1     0.097 T
+3.33  500   7.28 dB     6.88 dB     0.95 dB        0     0.098 T
 ===== ===== =========== =========== ============== ===== ===========
 
-At OSR 1.25 and 2.00 no sector slips. The worst loss there is 0.3 to
-0.4 dB at 0 ppm and 0.7 to 0.8 dB at 500 ppm, with 1.1 dB at OSR 2.00 and
-300 ppm. At OSR 3.33 the loop slips at every offset, roughly more often as
-the offset grows (one slip at 0 ppm, 20 at 500 ppm), and the slips set the
-mean SNR there. With four sectors a point these trends are rough.
+Slips occur at all three OSR corners, in 4 of the 18 points (7 at OSR 1.25
+and 200 ppm, 3 at OSR 2.00 and 0 ppm, 7 at OSR 3.33 and 300 ppm and 1 at
+OSR 3.33 and 400 ppm), and show no trend with the offset. In the other
+points the worst loss is 0.24 to 1.26 dB and the mean RMS timing error
+0.058 to 0.102 T. With four sectors a point these trends are rough.
 
 Word lengths
 ------------
@@ -271,17 +335,18 @@ placement as the bench. Their figures include the loss of the loop itself.
 =================================== ===== ========= ========= =========
 width                               bits  OSR 1.25  OSR 2.00  OSR 3.33
 =================================== ===== ========= ========= =========
-detector sum                        12    1.17      0.65      0.63
-                                    14    1.17      0.65      0.67
-                                    16 \* 1.17      0.65      0.67
-                                    18    1.17      0.65      0.67
-NCO fraction                        18    0.95      0.31      0.50
-                                    20    1.10      0.48      0.66
-                                    22 \* 1.17      0.65      0.67
-                                    24    1.18      0.55      0.67
+detector sum                        12    1.19      0.63      0.85
+                                    14    1.19      0.63      0.88
+                                    16 \* 1.19      0.63      0.88
+                                    18    1.19      0.63      0.88
+NCO fraction                        18    0.92      0.28      0.81
+                                    20    1.24      0.25      0.86
+                                    22 \* 1.19      0.63      0.88
+                                    24    1.23      0.62      0.91
 =================================== ===== ========= ========= =========
 
 The detector sum can lose four bits at no cost. The NCO fraction shows a
-lower loss at 18 and 20 bits than at 22, which we have not traced. Note
-that these are means over six sectors a point, where one sector that slips
-or not moves the mean by tenths of a dB.
+lower loss at 18 bits than at 22 in every column, and at 20 bits at OSR
+2.00, which we have not traced. Note that these are means over six sectors
+a point, where one sector that slips or not moves the mean by tenths of a
+dB.

@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import math
 import sys
 from concurrent.futures import ProcessPoolExecutor
 
@@ -24,15 +25,56 @@ RESIDUAL_PPM = 100
 
 OSR_SET = (1250, 2000, 3330)
 
+# Loop bandwidth per gear, as the fraction of a phase error removed per NCO
+# beat, or per baud where per_baud is set, and the integral gain as a
+# fraction of its square. The tracking gear is set per baud because the
+# speed modulation it must follow has a fixed period in bits.
+LOOP = {
+    "gears": (192, 320),
+    "alpha": (1.0 / 16, 1.0 / 16, 1.0 / 80),
+    "ratio": (1.0 / 8, 1.0 / 4, 1.0 / 4),
+    "per_baud": (False, False, True),
+}
 
-def gears(preamble):
-    return (preamble * 3 // 4, preamble + 64)
+
+def loop_shifts(gains, osr, loop=None):
+    """kp and ki per gear from the detector gain in each gear."""
+    loop = LOOP if loop is None else loop
+    bauds = oc.LANES / osr
+    shifts = []
+    per_baud = loop.get("per_baud", (False, False, False))
+    for alpha, ratio, gain, scaled in zip(loop["alpha"], loop["ratio"], gains, per_baud):
+        if scaled:
+            alpha = min(alpha * bauds, 0.5)
+        base = abs(gain) * bauds / 64.0
+        kp = int(round(math.log2(base / alpha) - 6))
+        ki = int(round(math.log2(base * bauds / (alpha * alpha * ratio)) - 16))
+        shifts.append((min(max(kp, 0), 31), min(max(ki, 0), 31)))
+    return shifts
+
+
+def program_loop(words, design, osr_milli, pw50_centi, loop=None):
+    """Loop words of a zone; gears 0 and 1 see the 2T preamble, gear 2 data."""
+    loop = LOOP if loop is None else loop
+    osr = osr_milli / 1000.0
+    pw50 = pw50_centi / 100.0
+    taps = np.asarray(design["taps"]) / oc.TAP_SCALE
+    data = oc.ted_gain(osr, pw50, PEAK_LSB, design["delay"], design["target"], taps)
+    preamble = oc.ted_gain(osr, pw50, PEAK_LSB, design["delay"], design["target"], taps, True)
+    shifts = loop_shifts((preamble, preamble, data), osr, loop)
+    words = list(words)
+    words[14] = 0
+    for gear, (kp, ki) in enumerate(shifts):
+        words[14] |= (kp | (ki << 5)) << (10 * gear)
+    words[15] = (loop["gears"][0] & 0xFFFF) | ((loop["gears"][1] & 0xFFFF) << 16)
+    return words, shifts
 
 
 def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, lead, snr=None, speed=None):
     snr = SNR_DB if snr is None else snr
     speed = SPEED_PPM if speed is None else speed
-    words, design = oc.make_zone(osr, pw50, PEAK_LSB, snr, HANDOFF, gears(PREAMBLE_BITS), step_ratio)
+    words, design = oc.make_zone(osr, pw50, PEAK_LSB, snr, HANDOFF, LOOP["gears"], step_ratio)
+    words, design["shifts"] = program_loop(words, design, osr, pw50)
     sector = {
         "id": sid,
         "seed": seed,

@@ -1,0 +1,24 @@
+# Loop gain and gear sweep on channel-only dumps, through the Python datapath
+
+LOOP_DIR := $(BUILD)/model/loop
+LOOP_SEED ?= 3
+LOOP_SECTORS ?= 240
+LOOP_SWEEP ?= leaders
+LOOP_CHUNKS ?= 8
+
+.PHONY: study-loop
+
+study-loop:
+	@rm -rf $(LOOP_DIR) && mkdir -p $(LOOP_DIR)/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(LOOP_SECTORS) --seed $(LOOP_SEED) \
+	  --chunks $(LOOP_CHUNKS) --jobs $(TGT_JOBS) --list $(LOOP_DIR)/sectors.txt --designs $(LOOP_DIR)/designs.json
+	@set -e; pids=""; \
+	for list in $(LOOP_DIR)/sectors*.txt; do \
+	  part=$$(basename $$list .txt); \
+	  ( $(call sim_run,$(TGT_CHANNEL),ous_chan_dump,$(LOOP_SEED),+sectors=$$list +out=$(LOOP_DIR)/dump) > $(LOOP_DIR)/$$part.log 2>&1 \
+	    || { echo "channel failed on $$list"; tail -20 $(LOOP_DIR)/$$part.log; exit 1; } ) & pids="$$pids $$!"; \
+	done; \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_loop_study.py $(LOOP_DIR)/dump --designs $(LOOP_DIR)/designs.json \
+	  --expect $(LOOP_SECTORS) --sweep $(LOOP_SWEEP) --jobs $(TGT_JOBS) \
+	  --summary $(LOOP_DIR)/summary.json | tee $(LOOP_DIR)/report.txt
