@@ -73,8 +73,16 @@ sectors, outside CI).
 | --- | --- | --- |
 | synthesis of `ous_1r` at 3.0 ns, ASAP7 slow corner | no negative slack, worst +159 ps; 64,245 cells, area 11,169 um^2 | `make synth` |
 | interpolator output to NCO, NCO to NCO | 5 and 9 cycles, measured at the top level | `make test-top` (`loop_latency`) |
-| requirement targets at 16 dB on 2,000 sectors | most missed; see `doc/results.rst` | `make targets-full` |
+| RTL against the Python copy of the datapath, 2,000 seeded sectors | bit-exact in every sector | `make targets-full` |
+| tracking RMS timing error at 16 dB, acquisition bypass (target 0.03 T) | median 0.068 T, missed | `make targets-full` |
+| cycle slips (target none) | 1,131 in 395 of 2,000 sectors, missed | `make targets-full` |
+| output SNR within 0.5 dB of the floating-point model (target every sector) | 1,420 of 2,000 sectors, missed | `make targets-full` |
+| sync index exact | 1,880 of 2,000 sectors (98 marks not found) | `make targets-full` |
+| RTL line and branch coverage points by the top-level tests | 90.2% and 96.7% | `make coverage` |
+| mutants | 16 of 18 killed, 2 waived as equivalent | `make mutants` |
+| acquisition targets | not measured, acquisition not built | |
 
-Layout (`make pnr`), equivalence of the routed netlist, coverage and the
-gate-level test have not been run. Known issues are listed in
-`doc/known_issues.rst`.
+The loop gains behind the target figures are the target harness's
+programming, described with the study that chose them in `doc/results.rst`.
+Layout (`make pnr`), equivalence of the routed netlist and the gate-level
+test have not been run. Known issues are listed in `doc/known_issues.rst`.
