@@ -114,3 +114,28 @@ The table holds 18 rows drawn for ``ous_itp``, ``ous_pck``, ``ous_tl``,
 last ``make mutants`` run 16 were killed and 2 are waived as equivalent at
 the ports, each with its reason in the table. Rows for the equalizer, the
 acquisition unit, LMS and the second reader come with those units.
+
+Planned tests
+-------------
+
+These cases wait for the units that are not built yet. Their rules are
+already in the specification.
+
+=============================== ===========================================
+case                            unit
+=============================== ===========================================
+acquisition at OSR 1.25 within  ous_acq: hand-off at the fixed NCO baud
+120 bauds (DR-2)                settle + W, projected from P_s + k S
+hold between window end and     ous_acq: hand-off deferred to the first
+hand-off (DR-4)                 beat without hold, jump re-projected
+frequency estimate at 16 dB     ous_acq: 16-baud blocks, lag of half the
+(DR-8)                          block count, figure against the target
+asperity in mid-preamble        ous_acq: blocks numbered through the gap,
+(R2-3)                          pairs L apart on either side, window
+                                extended, phase from the mean accepted
+                                position
+asperity during preamble        ous_acq with ous_fe: blocks under hold
+acquisition                     discarded
+reader offset wrapping across   ous_2r: offset carry moves the window one
+a sample boundary               sample later
+=============================== ===========================================
