@@ -14,17 +14,22 @@ all: lint test elab
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@mkdir -p $(BUILD)/lint
 	@for top in $(TOPS); do \
 	  echo "verilator -Wall $$top"; \
 	  verilator --lint-only -Wall --top-module $$top rtl/lint/waivers.vlt -f rtl/$$top.f || exit 1; \
 	done
 
 lint-slang:
-	@mkdir -p $(BUILD)/lint
 	@for top in $(TOPS); do \
 	  echo "slang $$top"; \
 	  slang --std 1364-2005 --top $$top -f rtl/$$top.f -q || exit 1; \
+	done
+
+# Compile only, warnings allowed: tells a mutant that does not build
+.PHONY: compile
+compile:
+	@for top in $(TOPS); do \
+	  verilator --lint-only -Wno-fatal --top-module $$top -f rtl/$$top.f > /dev/null || exit 1; \
 	done
 
 # Elaboration by synthesis: no latch, loop, undriven or multiply driven net
@@ -73,3 +78,8 @@ mutants:
 .PHONY: coverage
 coverage: test-top-vlt
 	@python3 scripts/coverage_summary.py $(BUILD)/tb_vlt/coverage.dat 90
+
+# Equivalence proof of one mutant row against its module: make mutant-prove ID=n
+.PHONY: mutant-prove
+mutant-prove:
+	@python3 scripts/mutants.py prove $(ID)

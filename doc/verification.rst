@@ -109,10 +109,12 @@ to a copy of the repository and run against the make target in its row;
 the run counts only when that target passes on an unmutated copy. A build
 error or a time-out is never a kill.
 
-The table holds 18 rows drawn for ``ous_itp``, ``ous_pck``, ``ous_tl``,
+A row whose mutant compiles (warnings allowed) stays in the table. The
+table holds 22 rows drawn for ``ous_itp``, ``ous_pck``, ``ous_tl``,
 ``ous_sm``, ``ous_ctl`` and ``ous_fe``, in proportion to their size. In the
-last ``make mutants`` run 16 were killed and 2 are waived as equivalent at
-the ports, each with its reason in the table. Rows for the equalizer, the
+last ``make mutants`` run 18 were killed, 2 were proved equivalent by eqy
+(``make mutant-prove ID=n``), and 2 are waived as equivalent at the ports,
+each with its reason in the table. Rows for the equalizer, the
 acquisition unit, LMS and the second reader come with those units.
 
 Planned tests

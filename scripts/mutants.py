@@ -54,11 +54,6 @@ def candidate_lines(path):
             for old, new in OPERATORS:
                 if old not in body or (old == "!" and "!=" in body):
                     continue
-                # A change inside a replication count only breaks the build
-                at = body.index(old)
-                opened = body.rfind("{(", 0, at)
-                if opened >= 0 and body.find(")", opened, at) < 0:
-                    continue
                 rows.append((number, body, old, new))
                 break
     return rows
@@ -145,6 +140,12 @@ def draw(args):
     print(f"{len(rows)} rows in {TABLE}")
 
 
+def fresh_copy(root, copy):
+    """A copy of the repository without build output or history."""
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(root, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+
+
 def run(args):
     rows = read_table()
     if args.ids:
@@ -160,8 +161,7 @@ def run(args):
     baseline = {}
     for test in sorted({row["test"] for row in rows}):
         copy = os.path.join(work, "baseline")
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(root, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+        fresh_copy(root, copy)
         check = subprocess.run(
             ["make", "--no-print-directory", "-C", copy, test], capture_output=True, text=True
         )
@@ -181,10 +181,7 @@ def run(args):
             survived += 1
             continue
         copy = os.path.join(work, f"m{row['id']}")
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(
-            root, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__")
-        )
+        fresh_copy(root, copy)
         path = os.path.join(copy, row["file"])
         with open(path) as handle:
             lines = handle.readlines()
@@ -202,7 +199,7 @@ def run(args):
         with open(path, "w") as handle:
             handle.writelines(lines)
         build = subprocess.run(
-            ["make", "--no-print-directory", "-C", copy, "lint-verilator"],
+            ["make", "--no-print-directory", "-C", copy, "compile"],
             capture_output=True,
             text=True,
         )
@@ -237,6 +234,41 @@ def run(args):
     return 0 if survived == 0 else 1
 
 
+def prove(args):
+    """Proves one row's mutant equivalent to the RTL of its module."""
+    rows = {row["id"]: row for row in read_table()}
+    row = rows[args.id]
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    work = os.path.abspath(os.path.join("build", "mutants", f"prove{row['id']}"))
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(os.path.join(work, "gate"))
+    with open(row["file"]) as handle:
+        text = handle.read()
+    lines = text.splitlines(keepends=True)
+    matches = [i for i, line in enumerate(lines) if line.split("//")[0].strip() == row["old"]]
+    if len(matches) != 1:
+        print(f"mutant {row['id']}: line gone")
+        return 1
+    lines[matches[0]] = lines[matches[0]].replace(row["old"], row["new"], 1)
+    gate_file = os.path.join(work, "gate", os.path.basename(row["file"]))
+    with open(gate_file, "w") as handle:
+        handle.writelines(lines)
+    root = os.getcwd()
+    sources = sorted(os.path.join(root, "rtl", name) for name in os.listdir("rtl") if name.endswith(".v"))
+    gate_sources = [gate_file if os.path.basename(path) == os.path.basename(row["file"]) else path for path in sources]
+    include = os.path.join(root, "rtl", "include")
+    job = os.path.join(work, "job.eqy")
+    with open(job, "w") as handle:
+        for side, files in (("gold", sources), ("gate", gate_sources)):
+            handle.write(f"[{side}]\nread_verilog -I {include} {' '.join(files)}\n")
+            handle.write(f"prep -top {module}\nmemory_map\nopt_clean\n\n")
+        handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
+    result = subprocess.run(["eqy", "-f", job, "-d", os.path.join(work, "run")], capture_output=True, text=True)
+    proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    print(f"mutant {row['id']} ({module}): {'proved equivalent' if proved else 'not proved'}")
+    return 0 if proved else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -246,7 +278,11 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--timeout", type=int, default=900)
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("id")
     args = parser.parse_args()
+    if args.command == "prove":
+        return prove(args)
     if args.command == "draw":
         draw(args)
         return 0

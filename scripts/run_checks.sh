@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Runs make targets one by one and adds up their pass/fail lines.
-# A target that exits non-zero, or prints no summary line, counts as failed.
+# A target without a summary line counts as one check; any target that
+# exits non-zero counts as failed.
 set -u
 build=${BUILD:-build}
 mkdir -p "$build/ci"

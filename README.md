@@ -79,7 +79,7 @@ sectors, outside CI).
 | output SNR within 0.5 dB of the floating-point model (target every sector) | 1,420 of 2,000 sectors, missed | `make targets-full` |
 | sync index exact | 1,880 of 2,000 sectors (98 marks not found) | `make targets-full` |
 | RTL line and branch coverage points by the top-level tests | 90.2% and 96.7% | `make coverage` |
-| mutants | 16 of 18 killed, 2 waived as equivalent | `make mutants` |
+| mutants | 18 of 22 killed, 2 proved equivalent, 2 waived as equivalent | `make mutants` |
 | acquisition targets | not measured, acquisition not built | |
 
 The loop gains behind the target figures are the target harness's
