@@ -3,7 +3,8 @@
 // as a close on the end beat. The second stage writes that beat into the FIFO,
 // drops it, or turns the close into a pending close, by the rules of the
 // sector's drop state, the pending-close counter and the FIFO count at the
-// start of the cycle. Pending closes are written one a cycle as room returns.
+// start of the cycle. A drop for any reason drops the rest of the sector.
+// Pending closes are written one a cycle as room returns.
 module ous_pck (
     clk,
     rst_n,
@@ -94,7 +95,6 @@ module ous_pck (
   reg                    pck_zone_err_s1;
 
   // Stage 2 state
-  reg                    pck_sector_drop_q;
   reg                    pck_dropping_q;
   reg  [     PEND_W-1:0] pck_pend_q;
 
@@ -112,7 +112,6 @@ module ous_pck (
   wire [      LANES-1:0] pck_residue_keep;
   wire [     BAUD_W-1:0] pck_bauds_sum;
 
-  wire                   pck_sector_drop;
   wire                   pck_sector_dropping;
   wire                   pck_pend_busy;
   wire                   pck_fifo_full;
@@ -231,7 +230,6 @@ module ous_pck (
 
   // Stage 2 decision. A start beat clears the sector's drop state before
   // its own decision.
-  assign pck_sector_drop = pck_sector_drop_q && !pck_start_s1;
   assign pck_sector_dropping = pck_dropping_q && !pck_start_s1;
   assign pck_pend_busy = (pck_pend_q != {PEND_W{1'b0}});
   assign pck_fifo_full = (pck_fifo_count == FIFO_FULL);
@@ -248,17 +246,15 @@ module ous_pck (
   assign pck_pend_add = pck_close_defer && pck_pend_room;
   assign pck_lost = pck_close_defer && !pck_pend_room;
 
-  assign pck_close_drop = pck_sector_drop || pck_close_defer;
+  assign pck_close_drop = pck_sector_dropping || pck_close_defer;
   assign pck_close_bad = pck_close_drop || pck_zone_err_s1 || pck_miss_s1 || pck_acq_fail_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pck_sector_drop_q <= 1'b0;
-      pck_dropping_q    <= 1'b0;
-      pck_pend_q        <= {PEND_W{1'b0}};
+      pck_dropping_q <= 1'b0;
+      pck_pend_q     <= {PEND_W{1'b0}};
     end else begin
-      pck_sector_drop_q <= pck_sector_drop || pck_due_drop;
-      pck_dropping_q <= pck_sector_dropping || (pck_due_drop && !pck_hold);
+      pck_dropping_q <= pck_sector_dropping || pck_due_drop;
       if (pck_pend_add && !pck_pend_write) begin
         pck_pend_q <= pck_pend_q + PEND_ONE;
       end else if (pck_pend_write && !pck_pend_add) begin

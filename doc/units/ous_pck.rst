@@ -19,8 +19,7 @@ c           slots of the input merged behind the     ``pck_residue_*_q``,
             holds ``LANES`` samples, an end beat     ``pck_close_s1`` with the
             takes the residue as a close             beat in ``pck_*_s1``
 c+1         write, drop or defer the beat or close,  FIFO entry, ``pck_pend_q``,
-            write a pending close                    ``pck_sector_drop_q``,
-                                                     ``pck_dropping_q``, events
+            write a pending close                    ``pck_dropping_q``, events
 c+2         beat on ``axis_tvalid`` if the FIFO was
             empty, events on the ``pck_`` outputs
 =========== ======================================== ===========================
@@ -50,15 +49,20 @@ matters for a zone-error beat that follows a dropped sector.
 ================================ ============================== ==============================
 case, checked in this order      due beat                       close
 ================================ ============================== ==============================
-close pending or sector dropping dropped, sector bad            pending
+close pending or sector dropping dropped, sector bad and        pending
+                                 dropping
 FIFO count 64                    dropped, OVERFLOW, sector bad  pending, OVERFLOW
                                  and dropping
 otherwise                        written                        written
 ================================ ============================== ==============================
 
-A beat dropped behind a pending close marks its sector bad but does not set
-it dropping, so its later beats are written once the pending closes are
-gone. A pending close is written in any cycle that starts with a non-zero
+Either way a dropped beat sets the sector dropping, which drops every later
+beat of the sector and defers its close, so a sector delivers its samples
+up to its first drop and never has a hole. One register, ``pck_dropping_q``,
+holds this state and is also the sector's bad mark for the close. OVERFLOW
+comes only from the second row. A drop behind a pending close does not set
+it, because the close became pending through an overflow that already did.
+A pending close is written in any cycle that starts with a non-zero
 count and a FIFO that is not full. That cycle writes nothing else, because
 a non-zero count defers every other beat and close. A close deferred in a
 cycle is counted at its end, so it is written one cycle later at the
@@ -147,6 +151,8 @@ a_pack_order                       each due beat holds the next ``LANES``
 a_stream_order                     the stream delivers the written beats in
                                    order, each once
 a_drop_marked_bad                  a sector that lost a beat closes bad
+a_drop_rest                        after a drop, no later beat or close of the
+                                   sector is written
 a_tlast_from_close                 no TLAST beat leaves without a close
 a_drain                            with quiet input and TREADY high, the FIFO
                                    empties and every close is delivered or
@@ -154,7 +160,7 @@ a_drain                            with quiet input and TREADY high, the FIFO
                                    cycles
 ================================== ============================================
 
-The last seven follow the samples and closes through a scoreboard of
+The last eight follow the samples and closes through a scoreboard of
 queues inside the checker, so they are the conservation and order rules of
 the proof in simulation form.
 
@@ -179,8 +185,10 @@ sample, and a check on the watched sector for every sector.
 task        properties                                    result
 =========== ============================================= ======================
 order       A and B are delivered at most once each, and  proved for every
-            B never before A. Tentative bits stay with    depth (PDR)
-            their samples. TVALID and the payload hold
+            B never before A. When B is in A's sector,    depth (PDR)
+            B is not delivered unless A was, so a sector
+            has no hole. Tentative bits stay with their
+            samples. TVALID and the payload hold
             until TREADY. TKEEP is contiguous and all
             ones unless TLAST, lanes outside TKEEP are
             0, and TUSER[8] is set only on TLAST.
@@ -195,11 +203,16 @@ drain       No TLAST leaves without a close. After 8      bounded, 16 cycles
             or lost.
 reach       Covers of an overflow, a lost close, A        every cover reached by
             delivered after a loss, a short bad sector    cycle 14
-            delivered and a drain after a loss.
+            delivered, a drain after a loss, and a due
+            beat that finds room and no close pending in
+            a sector whose first drop was behind a
+            pending close.
 =========== ============================================= ======================
 
 The reach task shows that the bounds are deep enough to matter. A lost
-close is reached in cycle 7, and a full drain after it in cycle 14.
+close is reached in cycle 7, and a full drain after it in cycle 14. The
+last cover, reached in cycle 8, is the case in which a sector would get a
+hole if a drop behind a pending close did not drop the rest of it.
 ``make formal-pck`` runs these five tasks in about a minute.
 ``make formal-pck-prove`` runs the frame task with PDR for every depth,
 which has passed in two to four minutes, so it stays outside CI. The
@@ -207,8 +220,9 @@ counting of the size and drain tasks did not converge under PDR in five
 minutes, so those two stay bounded.
 
 The same rules run in simulation at full size as ``a_pack_order``,
-``a_stream_order``, ``a_drop_marked_bad``, ``a_close_bauds``,
-``a_close_account``, ``a_tlast_from_close`` and ``a_drain`` of the checker.
+``a_stream_order``, ``a_drop_marked_bad``, ``a_drop_rest``,
+``a_close_bauds``, ``a_close_account``, ``a_tlast_from_close`` and
+``a_drain`` of the checker.
 
 Tests
 -----

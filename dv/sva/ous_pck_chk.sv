@@ -340,6 +340,11 @@ module ous_pck_chk (
   a_drop_marked_bad :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !bad_flag_missing);
 
+  // A drop for any reason drops the rest of its sector
+  a_drop_rest :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      sector_dropped && !pck_start_s1 |-> !pck_due_write && !pck_close_write);
+
   c_overflow :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) pck_due_drop && pck_pend_q == '0);
   c_pending :

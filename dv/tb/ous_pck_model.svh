@@ -35,12 +35,17 @@ class ous_pck_model;
   int max_level;
   int close_lost;
   int sector_total;
+  int dropped_behind_close;
+  int due_after_pending;
+  bit held_by_pending;
 
   function new();
     closes_pending_total = 0;
     max_level = 0;
     close_lost = 0;
     sector_total = 0;
+    dropped_behind_close = 0;
+    due_after_pending = 0;
     reset();
   endfunction
 
@@ -52,6 +57,7 @@ class ous_pck_model;
     sector_open = 1'b0;
     dropping = 1'b0;
     dropped = 1'b0;
+    held_by_pending = 1'b0;
     bauds = 0;
     bus_q_valid = 1'b0;
     clear_events();
@@ -127,6 +133,7 @@ class ous_pck_model;
         sector_open = 1'b1;
         dropping = 1'b0;
         dropped = 1'b0;
+        held_by_pending = 1'b0;
         bauds = 0;
         res_sample.delete();
         res_bit.delete();
@@ -141,8 +148,14 @@ class ous_pck_model;
         bauds += in.cnt;
         if (res_sample.size() >= OUS_LANES) begin
           b = make_beat(OUS_LANES, 1'b0, 1'b0);
+          if (pend_start == 0 && held_by_pending) due_after_pending++;
           if (pend_start > 0 || dropping) begin
-            dropped = 1'b1;
+            dropped  = 1'b1;
+            dropping = 1'b1;
+            if (pend_start > 0) begin
+              dropped_behind_close++;
+              held_by_pending = 1'b1;
+            end
           end else if (full) begin
             dropped = 1'b1;
             dropping = 1'b1;

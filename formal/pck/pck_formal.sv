@@ -68,6 +68,7 @@ module pck_formal (
   // tentative bit set.
   logic a_marked;
   logic b_marked;
+  logic ab_same;
   logic a_now;
   logic b_now;
   logic [1:0] b_slot;
@@ -163,6 +164,8 @@ module pck_formal (
         b_marked <= 1'b1;
         b_sector <= closes_in;
       end
+      if (a_now) ab_same <= 1'b1;
+      else if (a_marked && !b_marked && finish) ab_same <= 1'b0;
       if (start && !watch_marked && pick_sector) begin
         watch_marked <= 1'b1;
         watch_open   <= !finish;
@@ -196,12 +199,23 @@ module pck_formal (
   logic [LANES-1:0] prev_keep;
   logic prev_last;
 
+  // A sector whose first drop was behind a pending close. Its later beats
+  // are the ones that would open a hole if they were written.
+  logic pend_drop_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pend_drop_q <= 1'b0;
+    else if (dut.pck_due_drop && dut.pck_pend_busy && !dut.pck_sector_dropping) pend_drop_q <= 1'b1;
+    else if (dut.pck_start_s1) pend_drop_q <= 1'b0;
+  end
+
   // Lane walk of the beat on the port
   logic [SAMPLE_W-1:0] lane_sample;
   logic walk_a;
   logic walk_b;
   logic [SIZE_W-1:0] walk_count;
   logic order_ok;
+  logic hole_ok;
   logic frame_ok;
   logic bit_ok;
   logic keep_ok;
@@ -212,6 +226,7 @@ module pck_formal (
     walk_b = b_done;
     walk_count = out_count;
     order_ok = 1'b1;
+    hole_ok = 1'b1;
     frame_ok = 1'b1;
     bit_ok = 1'b1;
     zero_ok = 1'b1;
@@ -227,6 +242,7 @@ module pck_formal (
         end
         if (lane_sample == MARK_B) begin
           if (walk_b) order_ok = 1'b0;
+          if (ab_same && !walk_a) hole_ok = 1'b0;
           if (!lost_seen && tlast_out != b_sector) frame_ok = 1'b0;
           walk_b = 1'b1;
         end
@@ -306,6 +322,9 @@ module pck_formal (
         assert (order_ok);
         assert (bit_ok);
       end
+
+      // A sector that lost A keeps none of the samples after it
+      if (axis_tvalid) assert (hole_ok);
 `endif
 
 `ifdef PCK_FRAME
@@ -337,6 +356,8 @@ module pck_formal (
       cover (axis_tvalid && tready && axis_tlast && axis_tuser[LANES] && watch_marked &&
              tlast_out == watch_sector && walk_count != watch_size);
       cover (idle_run >= DRAIN && lost_seen);
+      cover (pend_drop_q && !dut.pck_start_s1 && dut.pck_due_s1 && !dut.pck_pend_busy &&
+             !dut.pck_fifo_full);
 `endif
 
 `ifdef PCK_DRAIN

@@ -8,7 +8,7 @@ PCK_RTL := rtl/ous_ram_1r1w.v rtl/ous_pck_fifo.v rtl/ous_pck.v
 
 # test:seed pairs, the second list from a random register state
 PCK_RUNS := random:1 random:7 random:13 backpressure:2 backpressure:12 overflow:3 pending:4 \
-	pending:14 dr6:5 dr6:15 zone:6 zone:16 reset:8 reset:9 reset:19 saturate:10 saturate:20
+	pending:14 dr6:5 dr6:15 zone:6 zone:16 reset:8 reset:9 reset:19 saturate:10 saturate:20 hole:24 hole:25
 PCK_RAND_RUNS := random:21 reset:22 backpressure:23
 
 .PHONY: test-pck lint-pck elab-pck

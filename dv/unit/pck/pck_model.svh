@@ -45,6 +45,7 @@ class pck_model;
   // Write decision state
   bit sector_drop;
   bit dropping;
+  bit held_by_pending;
   int pend;
   pck_beat_t fifo[$];
 
@@ -63,6 +64,7 @@ class pck_model;
   int n_pend_written;
   int n_drop_pending;
   int n_drop_dropping;
+  int n_drop_after_pending;
   int n_zone_err;
   int n_bad;
   int n_pend_swap;
@@ -78,6 +80,7 @@ class pck_model;
     n_pend_written = 0;
     n_drop_pending = 0;
     n_drop_dropping = 0;
+    n_drop_after_pending = 0;
     n_zone_err = 0;
     n_bad = 0;
     n_pend_swap = 0;
@@ -94,6 +97,7 @@ class pck_model;
     item_close = 0;
     sector_drop = 0;
     dropping = 0;
+    held_by_pending = 0;
     pend = 0;
     fifo.delete();
     exp_tlast_written = 0;
@@ -139,14 +143,19 @@ class pck_model;
     if (item_start) begin
       sector_drop = 0;
       dropping = 0;
+      held_by_pending = 0;
     end
     hold = (pend > 0) || dropping;
+    if (item_due && held_by_pending && pend == 0) n_drop_after_pending++;
 
     if (item_due) begin
       if (hold) begin
         sector_drop = 1;
-        if (pend > 0) n_drop_pending++;
-        else n_drop_dropping++;
+        dropping = 1;
+        if (pend > 0) begin
+          n_drop_pending++;
+          held_by_pending = 1;
+        end else n_drop_dropping++;
       end else if (full) begin
         sector_drop = 1;
         dropping = 1;

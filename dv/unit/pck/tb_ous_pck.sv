@@ -82,6 +82,8 @@ module tb_ous_pck;
   int stall_at;
   int stall_len;
   int reset_pct;
+  int long_from;
+  int long_len;
 
   // Stimulus state
   bit in_sector;
@@ -148,6 +150,7 @@ module tb_ous_pck;
         in.cnt = pick_count();
         in_sector = 1;
         beats_left = $urandom_range(len_max, len_min) - 1;
+        if (long_from >= 0 && cycle_count >= long_from) beats_left = long_len - 1;
       end
     end else if (gap_left > 0) begin
       gap_left--;
@@ -274,6 +277,8 @@ module tb_ous_pck;
     stall_at  = -1;
     stall_len = 0;
     reset_pct = 0;
+    long_from = -1;
+    long_len  = 0;
     case (name)
       "random": ;
       "backpressure": begin
@@ -307,6 +312,22 @@ module tb_ous_pck;
         stall_pct = 0;
         stall_at  = 300;
         stall_len = 250;
+      end
+      // One-cycle sectors pile up closes behind a stall; the sector that
+      // starts near its end outlives the pending closes
+      "hole": begin
+        len_min   = 1;
+        len_max   = 1;
+        gap_min   = 0;
+        gap_max   = 0;
+        zerr_pct  = 0;
+        slot_mode = 1;
+        ready_pct = 100;
+        stall_pct = 0;
+        stall_at  = 100;
+        stall_len = 300;
+        long_from = 380;
+        long_len  = 300;
       end
       "dr6": begin
         len_min   = 1;
@@ -369,6 +390,27 @@ module tb_ous_pck;
       "pending": begin
         if (model.pend_peak < 3) fail("fewer than 3 closes pending");
         if (model.n_drop_pending == 0) fail("no beat dropped behind a pending close");
+      end
+      // One-cycle sectors pile up closes behind a stall; the sector that
+      // starts near its end outlives the pending closes
+      "hole": begin
+        len_min   = 1;
+        len_max   = 1;
+        gap_min   = 0;
+        gap_max   = 0;
+        zerr_pct  = 0;
+        slot_mode = 1;
+        ready_pct = 100;
+        stall_pct = 0;
+        stall_at  = 100;
+        stall_len = 300;
+        long_from = 380;
+        long_len  = 300;
+      end
+      "hole": begin
+        if (model.pend_peak < 20) fail("fewer than 20 closes pending");
+        if (model.n_drop_after_pending == 0)
+          fail("no beat due after the pending closes of a sector that dropped behind them");
       end
       "dr6": begin
         if (model.pend_peak < 50) fail("fewer than 50 closes pending");
@@ -440,7 +482,8 @@ module tb_ous_pck;
         "%s: pending peak %0d, %0d lost, %0d zone errors, %0d resets (%0d loaded, %0d pending)",
         test_name, model.pend_peak, model.n_lost, model.n_zone_err, resets_done, resets_loaded,
         resets_pending);
-    $display("%s: %0d runs of 7 slots then none", test_name, seven_then_none);
+    $display("%s: %0d runs of 7 slots then none, %0d beats due after the pending closes cleared",
+             test_name, seven_then_none, model.n_drop_after_pending);
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $error("TEST FAILED %s with %0d mismatches", test_name, errors);
     $finish;
