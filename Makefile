@@ -48,6 +48,13 @@ synth:
 	  $(call synth_run,rtl/$$top.f,$$top,syn/ous.sdc,$(BUILD)/synth/$$top) OUS_MACROS SYNTHESIS || exit 1; \
 	done
 
+# One unit alone, for its size: make synth-unit UNIT=ous_fse
+UNIT ?= ous_fse
+
+.PHONY: synth-unit
+synth-unit:
+	@$(call synth_run,rtl/ous_1r.f,$(UNIT),syn/ous.sdc,$(BUILD)/synth/$(UNIT))
+
 # Unit, model and top-level tests
 include dv/unit/itp/itp.mk
 include dv/unit/pck/pck.mk

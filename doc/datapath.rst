@@ -142,8 +142,90 @@ including the outputs whose history reaches into earlier beats, uses the
 new taps. A main tap of 256 (0.5) passes ``v`` unchanged. The history is
 never cleared; after reset it is 0.
 
-Sign-sign LMS adaptation is specified with its RTL. Until then the taps stay
-as loaded, whatever LMS_EN says.
+Sign-sign LMS
+~~~~~~~~~~~~~
+
+The taps in use are the top 10 bits of 16 signed 16-bit accumulators
+``acc_m`` (units of 2^-15)::
+
+    h_m = acc_m >>> 6
+
+At the equalizer's start beat every accumulator is loaded with
+``FSE_TAP_m * 2^6``, so each sector starts from the zone's taps, whatever
+the sector before it learned. FSE_CTRL (main tap index, LMS_EN, step shift)
+is captured at the same beat. After reset the accumulators are 0.
+
+One baud of each NCO beat ``b`` is used, its slot 0 (the first baud of the
+beat). Let ``z`` be its interpolated sample, ``d`` its ideal sample ``d_k``
+from the slicer (below), and ``L`` and ``M`` its lane and mu. The error
+sign and the regressor signs are::
+
+    s_e = +1 if z - d >= 0, else -1
+    n   = 8b + L
+    r_m = 64 * v_(n-m) + M * (v_(n-m+1) - v_(n-m))      (15-bit signed)
+    s_m = +1 if r_m >= 0, else -1                        (m = 0 .. 15)
+
+``r_m`` is 64 times the FE output ``v`` interpolated linearly at
+``n + M/64 - m``, the instant of the baud less ``m`` samples, so the
+regressor has the same lane and phase as the error. It reads FE samples
+``v_(n-15)`` to ``v_(n+1)``, which lie in FE beats ``b - 2`` to ``b + 1``.
+
+When the update conditions below hold, every tap but the main one moves by
+one step against the sign of the gradient::
+
+    acc_m = sat_16(acc_m - s_e * s_m * 2^k)       for m != main
+
+``k`` is the step shift FSE_CTRL[15:12] and ``main`` the main tap index
+FSE_CTRL[3:0]. A step moves ``h_m`` by ``2^(k-6)`` tap LSB, and because the
+accumulator saturates, the taps stop at -512 and +511. For example, with
+``k = 4`` a tap moves by one LSB every four updates in the same direction.
+
+The update from beat ``b`` is made only when all of these hold:
+
+1. LMS_EN (FSE_CTRL[8]) is set;
+2. beat ``b`` is marked tracking, has no hold flag and is in gear 1 or 2
+   by the rule of the loop filter (its first baud index is at least the
+   GEAR1 of its sector). A tracking beat is active and has at least one
+   baud;
+3. no start beat, with or without zone_err, has reached the equalizer
+   after beat ``b``.
+
+The tracking flag is set from the hand-off on, so there is no adaptation
+during acquisition. Condition 3 drops the updates of a sector's last beats
+that arrive after the next sector's start beat or after a zone-error beat,
+so a zone-error sector never changes the taps. With LMS_EN clear the taps
+stay as loaded.
+
+Timing. The table follows NCO beat ``b`` (ADC beat ``b``) through the
+adaptation. The history of FE beats that the regressor reads is never
+cleared. It never holds a value from before reset when an update reads it,
+because beats ``b - 2`` to ``b + 1`` leave the front end after the read
+gate rise that opened the sector of beat ``b`` was sampled.
+
+=========== ================================================================
+cycle       step
+=========== ================================================================
+b + 3       FE beat ``b`` on the equalizer input
+b + 4       FE beat ``b`` in the first FIR stage, with the taps of this cycle
+b + 31      slots of beat ``b`` leave the interpolator
+b + 33      error sign, lane and mu of slot 0 reach the equalizer, and the
+            samples of FE beats ``b - 2`` to ``b + 1`` are selected
+b + 34      regressor signs ``s_m``
+b + 35      accumulators written at the end of the cycle
+b + 36      FE beat ``b + 32`` in the first FIR stage with the new taps
+=========== ================================================================
+
+So the update from beat ``b`` first applies to equalizer beat ``b + 32``
+(``OUS_LMS_DELAY``), whose output leaves in cycle ``b + 39``, and beats up
+to ``b + 31`` use the taps from before it. One update is made per beat, so
+updates from consecutive beats are never lost. A start beat ``s`` loads the
+accumulators at the end of cycle ``s + 3``, and condition 3 means exactly
+that an update written in cycle ``b + 35`` is dropped when ``s > b``.
+
+In ``ous_2r`` both equalizers take the error sign of the joint output,
+each multiplied by the sign of its reader's centre joint tap, with the
+lane and mu of that reader's slot 0 sample. These are inputs of
+``ous_fse``, so one error can drive both readers.
 
 Look-ahead delay
 ----------------
@@ -348,21 +430,26 @@ A due beat is written into the 64-beat FIFO at the end of cycle ``b + 36``
 unless one of these holds, checked in order:
 
 1. a close is pending at the start of the cycle, or the sector is already
-   dropping: the beat is dropped and the sector marked bad. A beat dropped
-   only because a close was pending does not make the sector dropping, so
-   its later beats are written again once the pending closes are gone;
+   dropping: the beat is dropped, and the sector is marked bad and dropping;
 2. the FIFO holds 64 beats at the start of that cycle (a read in the same
    cycle does not make room): the beat is dropped, OVERFLOW is set, and the
    sector is marked bad and dropping.
 
+A dropping sector drops every later beat until its end, whatever the FIFO
+and the pending count do in the meantime, so a sector always delivers its
+samples from the first one up to the first drop and never has a hole. Its
+close then becomes a pending close. OVERFLOW is set only under rule 2. A
+drop under rule 1 does not set it again, because a close is pending, or a
+sector dropping, only after an overflow that set it.
+
 A close that meets either case becomes a pending close: an empty TLAST beat
-with the bad flag. A close that meets a full FIFO also sets OVERFLOW, unless
-a pending close was the reason. Samples are taken only on active beats, and
-the baud count of a sector (SECTOR_INFO) counts every sample that entered
-the packer, dropped ones included, modulo 2^16. Pending closes are counted (8 bits) and written one a
-cycle, in order, whenever the FIFO has room at the start of a cycle and no
-other beat is written, so a close deferred in cycle t is written in t+1 at
-the earliest. A close that would take the count past 255 is lost and sets
+with the bad flag. A close that meets a full FIFO under rule 2 also sets
+OVERFLOW. Samples are taken only on active beats, and the baud count of a
+sector (SECTOR_INFO) counts every sample that entered the packer, dropped
+ones included, modulo 2^16. Pending closes are counted (8 bits) and written
+one a cycle, in order, whenever the FIFO has room at the start of a cycle
+and no other beat is written, so a close deferred in cycle t is written in
+t+1 at the earliest. A close that would take the count past 255 is lost and sets
 CLOSE_LOST, unless a pending close is written in the same cycle.
 
 A sector is bad when it is a zone-error sector, when it has a sync miss or

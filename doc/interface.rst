@@ -80,8 +80,12 @@ TUSER[8] is the bad flag, meaningful on the TLAST beat and 0 elsewhere.
 
 The output FIFO holds 64 beats. When a beat is due and the FIFO is full the
 beat is dropped, OVERFLOW is set, and the rest of the sector is dropped and
-marked bad. The datapath specification gives the rules for pending closes.
-Samples are never dropped without OVERFLOW and the bad flag.
+marked bad. A beat that is due while an earlier close is still pending is
+dropped in the same way, with the rest of its sector, but without a new
+OVERFLOW. The datapath specification gives the rules for pending closes.
+A sector that lost samples therefore delivers them up to its first drop,
+never with a hole, and closes with the bad flag. Every run of drops begins
+with an overflow that sets OVERFLOW.
 
 Reset
 -----
@@ -146,6 +150,10 @@ SYNC_TIME     0x044  RO     [21:6] sample index, [5:0] mu (1/64 sample)
 SECTOR_INFO   0x048  RO     result of the last closed sector (below)
 SECTOR_COUNT  0x04C  RO     [15:0] TLAST beats written to the FIFO
 NCO_STEP      0x050  RO     [23:0] the NCO step register
+LMS_SNAP      0x060  RW     equalizer tap snapshot control (below)
+LMS_TAP       0x080  RO     reader 0 tap snapshot, word i at 0x080+4i
+LMS_TAP1      0x0A0  RO     reader 1 tap snapshot, word i at 0x0A0+4i
+                            (``ous_2r`` only)
 zone table    0x800  RW     shadow bank of zone z, word w at 0x800+128z+4w
 ============= ====== ====== ==================================================
 
@@ -182,6 +190,134 @@ SECTOR_INFO is written when a sector's close is decided at the packer:
 acquisition fail, [20] zone error, [21] overflow or drop. SYNC_INDEX and
 SYNC_TIME are written when a mark is accepted and keep their value until
 the next mark.
+
+Tap snapshot
+------------
+
+The equalizer taps change from beat to beat while LMS adapts, so software
+reads them through a snapshot that holds all 16 taps of every reader from
+one cycle. LMS_TAP word ``i`` holds tap ``2i`` in [9:0] and tap ``2i + 1`` in
+[25:16], 10-bit two's complement as in FSE_TAP, and the other bits read 0.
+In ``ous_1r`` the LMS_TAP1 words are unmapped.
+
+=== ======== ===============================================================
+bit name     meaning
+=== ======== ===============================================================
+0   TAKE     write 1 to request a snapshot, 0 to cancel a pending one;
+             reads 1 while a request is pending (PENDING)
+1   AT_END   written with TAKE: take the snapshot at the next end beat
+             instead of at once; reads the AT_END of the pending request
+2   DONE     read only: set by every snapshot, cleared by a write with TAKE
+             set unless a snapshot is taken in the same cycle
+=== ======== ===============================================================
+
+A write with TAKE set and AT_END clear takes the snapshot at the end of
+the cycle in which the write completes. The snapshot holds the taps that
+the equalizer applies in that cycle, which are the taps of the beat in its
+first stage (ADC beat ``c - 4`` for a write completing in cycle ``c``).
+Nothing is pending, and the next access already reads the new taps.
+
+With TAKE and AT_END set the request is pending. The snapshot is taken at
+the end of the first later cycle in which a beat with the end flag (a
+zone-error beat included) is in the equalizer's first stage, that is in
+cycle ``e + 4`` for end beat ``e``. It holds the taps that equalized the end
+beat, so the updates from the sector's last 32 beats, which are still in
+flight, are not in it. A write with TAKE clear cancels a pending request,
+and any write to LMS_SNAP replaces it.
+
+While a request is pending, LMS_TAP reads return the previous snapshot (0
+after reset) and PENDING reads 1. Reads follow the rule of every register,
+so a read that completes in the cycle after the snapshot returns the new
+taps.
+
+Register timing
+---------------
+
+The registers below change on internal events, and each event is tied to
+a port event by a fixed number of cycles. Cycle numbers follow the
+datapath specification: cycle ``b`` is the cycle in which ADC beat ``b`` is
+on ``adc_data``, and ``rd_gate`` is sampled in that cycle. A value that
+"reads new from cycle t" is returned by a read whose PREADY is high in
+cycle ``t``, and by none that completes earlier. The port events are named
+as follows:
+
+- ``r``, the rise: the first cycle in which ``rd_gate`` is seen high, which
+  carries the start beat;
+- ``e``, the end beat: the first cycle in which ``rd_gate`` is seen low
+  after an open sector. For a zone-error sector the end beat is ``r``
+  itself;
+- ``w``, the cycle at whose end a TLAST beat is written into the FIFO. A
+  close that is written at once has ``w = e + 36``, and its beat can show on
+  ``axis_tvalid`` from ``w + 1``. Pending closes are written one a cycle,
+  in order, each in a cycle that starts with fewer than 64 beats in the
+  FIFO (datapath specification), so ``w`` then depends on ``axis_tready``;
+- ``s``, the cycle in which a staging copy starts or restarts (Staging).
+
+=================== ====================================== =================
+register or bit     event                                  reads new from
+=================== ====================================== =================
+STATUS.SECTOR_DONE  TLAST beat written into the FIFO       ``w + 2``
+SECTOR_COUNT        TLAST beat written into the FIFO       ``w + 2``
+SECTOR_INFO         close decided, written, pending or     ``e + 38``
+                    lost alike
+STATUS.SYNC_FOUND,  mark accepted in the slots of ADC beat ``b + 36``
+SYNC_INDEX,         ``b``
+SYNC_TIME
+STATUS.SYNC_MISS    end beat ``e`` with no mark, or the    ``e + 36`` or
+                    ADC beat ``b`` whose slots reach the   ``b + 36``
+                    window's last baud with no mark
+STATUS.ACQ_FAIL     never set in this build
+STATUS.ZONE_ERR     zone-error rise                        ``r + 1``
+STATUS.OVERFLOW     due beat completed by ADC beat ``b``,  ``b + 38`` or
+                    or the close of end beat ``e``, meets  ``e + 38``
+                    a full FIFO
+STATUS.CLOSE_LOST   close of end beat ``e`` lost           ``e + 38``
+STATUS.STEP_SAT     zone step clamped on the start beat,   ``r + 29`` or
+                    or loop update of active ADC beat      ``b + 29``
+                    ``b`` clamped
+NCO_STEP            zone step loaded by the start beat, or ``r + 29`` or
+                    loop update of active ADC beat ``b``   ``b + 29``
+STATUS.HOLD         hold on active ADC beat ``b``          ``b + 4``
+STATUS.COPY_DONE    copy ends                              ``s + 34``
+SEQ_STATUS [3:0],   copy ends                              ``s + 34``
+[4], [5]
+SEQ_STATUS [7]      good rise, end beat                    1 from ``r + 1``,
+                                                           0 from ``e + 1``
+SEQ_STATUS [8]      good rise                              1 from ``r + 1``,
+                                                           0 from ``r + 41``
+``irq``             STATUS bit set or cleared, IRQ_EN      one cycle after
+                    written                                STATUS, ``c + 2``
+                                                           for a write that
+                                                           completes in
+                                                           ``c``
+=================== ====================================== =================
+
+For example, a sector whose end beat is ADC beat 1000 and whose close is
+written at once has its TLAST beat written at the end of cycle 1036. A
+read that completes in cycle 1038 returns SECTOR_DONE set, the new
+SECTOR_COUNT and the new SECTOR_INFO, and one that completes in cycle 1037
+returns none of them. With SECTOR_DONE enabled in IRQ_EN, ``irq`` rises in
+cycle 1039.
+
+NCO_STEP is the one register read straight from the datapath. A read that
+completes in cycle ``t`` returns the step register of cycle ``t - 1``,
+which the table gives as ``b + 29`` for the update of beat ``b``. The step
+changes only on a start beat and on active beats, so NCO_STEP reads the
+final step of a sector from ``e + 28`` up to ``r + 28`` of the next
+sector. A copy holds every APB access until it ends, so no read completes
+in cycles ``s + 1`` to ``s + 33`` and SEQ_STATUS [6] always reads 0. The
+tap snapshot section gives the timing of LMS_SNAP.
+
+Most of these events have no port of their own, so software goes by the
+sector. Every status bit a sector sets and its SECTOR_INFO read new no
+later than ``e + 38``, and its SECTOR_DONE never earlier. Software that
+waits for SECTOR_DONE, or starts an access after the sector's TLAST beat
+has been transferred, therefore sees all of them. The bits are sticky and
+the next sector may start at ``e + 1``, so by then they can also hold
+events of the next sector (HOLD from ``r + 4``, SYNC_FOUND, SYNC_INDEX and
+SYNC_TIME from ``r + 36`` of that sector), and SECTOR_INFO holds the last
+sector closed, which can be a later one when this sector's close went
+pending.
 
 Zone table
 ----------
@@ -262,4 +398,9 @@ the rise cycle                              staging, which is still whole;
                                             the staging is stale from the
                                             next cycle
 status event and W1C clear in one cycle     the bit stays set
+LMS_SNAP write in the cycle of a pending    the pending snapshot is taken,
+request's end beat                          then the write replaces the
+                                            request
+snapshot in the cycle of a tap update       the snapshot holds the taps of
+                                            that cycle, before the update
 =========================================== =================================

@@ -6,15 +6,15 @@ The figures on this page come from one run of ``make synth`` on the
 full-size design with the constraints of ``syn/ous.sdc``, which leave a fifth
 of the cycle to the logic outside the ports and take 60 ps of clock
 uncertainty. The run leaves its reports in ``build/synth/ous_1r``. No
-endpoint has negative slack, and the worst one has 159 ps.
+endpoint has negative slack, and the worst one has 175 ps.
 
 ===================== ===============================
 result                value
 ===================== ===============================
-worst slack           +159 ps (timing error detector)
+worst slack           +175 ps (NCO recurrence)
 total negative slack  0
-cells                 64,245 (9,447 registers)
-cell area             11,169 um^2
+cells                 72,848 (11,914 registers)
+cell area             12,512 um^2
 ===================== ===============================
 
 These are synthesis figures. The design has not been through place and
@@ -33,24 +33,43 @@ from the same netlist with the report restricted to their registers.
 ================ ===================================== ========================================= ==========
 unit             start                                 end                                       slack (ps)
 ================ ===================================== ========================================= ==========
-``ous_ctl``      input ``apb_paddr[8]``                ``u_regs.ctl_rdata_q[28]``                999
-``ous_fe``       ``fe_gain_digits[1]``                 ``fe_data[28]``                           373
-``ous_fse``      ``fse_hist_s1[17]``                   ``g_lane[1].u_lane.fse_pair_s2[150]``     830
-``ous_lad``      ``g_stage[18].ctrl[0]``               ``g_stage[19].ctrl[0]``                   2801
-``ous_nco``      ``u_lad.g_stage[19].ctrl[4]`` (hold)  ``itp_phase[11]``                         214
-``ous_itp_bank`` ``g_lane[0].u_farrow.itp_pow3_s2[2]`` ``g_lane[0].u_farrow.itp_term_s3[24]``    533
-``ous_itp_seq``  ``u_nco.itp_sf_s1[2]``                ``itp_bidx_next[15]``                     1912
-``ous_tl``       ``u_ted.tl_tap_sum_s2[16]``           ``u_ted.tl_sum_s3[24]``                   159
-``ous_sm``       ``u_tl.tl_sf[3]``                     ``sm_close_s1``                           643
-``ous_pck``      input ``axis_tready``                 ``u_fifo.u_side_ram.g_flop.rd_data_q[7]`` 1358
+``ous_ctl``      input ``apb_paddr[8]``                ``u_regs.ctl_rdata_q[28]``                1141
+``ous_fe``       ``fe_gain_digits[15]``                ``fe_data[44]``                           225
+``ous_fse``      ``fse_hist_s1[17]``                   ``g_lane[2].u_lane.fse_pair_s2[150]``     631
+``ous_lad``      ``u_rst_sync.rst_hold`` (reset)       ``g_stage[19].ctrl[0]``                   2675
+``ous_nco``      ``u_lad.g_stage[19].ctrl[4]`` (hold)  ``itp_phase[24]``                         175
+``ous_itp_bank`` ``g_lane[0].u_farrow.itp_pow3_s2[2]`` ``g_lane[0].u_farrow.itp_term_s3[24]``    528
+``ous_itp_seq``  ``u_nco.itp_sf_s1[2]``                ``itp_bidx_next[15]``                     1925
+``ous_tl``       ``u_ted.tl_sum_s3[30]``               ``u_filter.tl_loop_adj[0]``               199
+``ous_sm``       ``u_tl.tl_sf[3]``                     ``sm_close_s1``                           609
+``ous_pck``      input ``axis_tready``                 ``u_fifo.pck_bypass_side_q[17]``          1348
 ================ ===================================== ========================================= ==========
 
-The worst path of the timing detector is its final add of the tap
-products. In the front end it is the gain multiply, which starts from the
+The worst path of the timing detector is the final add of its tap
+products in the loop filter. In the front end it is the gain multiply, which starts from the
 Booth digits of the gain that are registered beside the gain accumulator.
 The interpolator bank is limited by the sum of the three Farrow products,
 because its last stage reduces ``683 T``, the rounding half and ``x`` in
 carry-save form before a single carry-select add.
+
+Equalizer and LMS
+-----------------
+
+The equalizer's worst path is the first product stage of the FIR. The LMS
+paths, read from the same netlist with the report restricted to their
+registers, have plenty of margin. The worst is the tap update in
+``u_lms`` (``fse_lms_err_s2`` to ``fse_lms_acc``, 970 ps), and the
+regressor stage, where one 9 x 7-bit product and an add share a cycle, has
+more. The error sign in ``ous_tl_lms`` has 920 ps and the snapshot
+registers in ``ous_ctl_snap`` 1417 ps.
+
+Synthesized alone (``make synth-unit UNIT=ous_fse``) the equalizer has
+29,981 cells, 4,283 of them registers, of which the regressor history holds
+1,984 and the accumulators 256. That run meets the clock by its layout
+estimate (62 ps), but its timing report shows -19 ps on the FIR product
+stage (``fse_hist_s1`` to ``fse_pair_s2``), a path between registers that
+has 631 ps in the run of the whole block. The figures of ``make synth``
+above are the ones that count for ``ous_1r``.
 
 NCO recurrence
 --------------

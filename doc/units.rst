@@ -52,6 +52,8 @@ pck_close_info      in  22   [15:0] bauds, [16] bad, [17] sync found,
 pck_tlast_written   in  1    a TLAST beat entered the FIFO
 pck_overflow        in  1    STATUS.OVERFLOW
 pck_close_lost      in  1    STATUS.CLOSE_LOST
+fse_taps            in  160R taps in use of every reader, for the snapshot
+fse_end             in  1    end flag of the beat in the first FIR stage
 =================== === ==== ============================================
 
 ous_fe (one per reader)
@@ -76,9 +78,20 @@ ous_fse (one per reader)
 fe_data/sf/hold     in       FE output
 cfg_fse_taps        in  160  tap m in [10m+9:10m]
 cfg_fse_ctrl        in  32   zone word FSE_CTRL
+tl_lms_valid        in  1    update from beat b, in cycle b+33
+tl_lms_err_neg      in  1    error of its slot 0 is negative
+tl_lms_lane         in  3    lane of its slot 0
+tl_lms_mu           in  6    mu of its slot 0
 fse_data            out 80   8 x 10-bit output of beat b in cycle b+7
 fse_sf, fse_hold    out 4, 1
+fse_taps            out 160  taps in use, tap m in [10m+9:10m]
+fse_end             out 1    end flag of the beat in the first FIR stage
 =================== === ==== ============================================
+
+The LMS inputs of beat ``b`` arrive in cycle ``b + 33``. Its update is
+written at the end of cycle ``b + 35`` and first used for beat ``b + 32``.
+The design note ``units/ous_fse.rst`` explains the filter and the
+adaptation.
 
 ous_lad
 -------
@@ -133,6 +146,9 @@ tl_slot_bit         out 7    tentative bits
 tl_slot_lane/mu     out      passed through
 tl_bidx, tl_sidx    out 16   passed through
 tl_sf               out 4
+tl_lms_valid        out 1    beat t may adapt the equalizer (tracking, no
+                             hold, gear 1 or 2), in cycle t+33
+tl_lms_err_neg      out 1    z - d of slot 0 of beat t is negative
 =================== === ==== ============================================
 
 ous_sm

@@ -4,10 +4,12 @@ rtl/ous_ram_1p.v
 rtl/ous_ram_1r1w.v
 rtl/ous_ctl_seq.v
 rtl/ous_ctl_regs.v
+rtl/ous_ctl_snap.v
 rtl/ous_ctl.v
 rtl/ous_fe_det.v
 rtl/ous_fe.v
 rtl/ous_fse_lane.v
+rtl/ous_fse_lms.v
 rtl/ous_fse.v
 rtl/ous_lad.v
 rtl/ous_nco.v
@@ -21,6 +23,7 @@ rtl/ous_tl_csa.v
 rtl/ous_tl_slicer.v
 rtl/ous_tl_ted.v
 rtl/ous_tl_filter.v
+rtl/ous_tl_lms.v
 rtl/ous_tl.v
 rtl/ous_sm.v
 rtl/ous_pck_fifo.v

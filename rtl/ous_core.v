@@ -1,9 +1,10 @@
 // Ouessant-RC core, shared by the single- and dual-reader tops.
 //
 // The core chains the fixed-latency units from the ADC to the packer and
-// closes the timing loop from the slicer back to the NCO. The zone fields
-// reach every unit from the staging registers of ous_ctl, and each unit
-// captures them on its own sector-start beat.
+// closes the timing loop from the slicer back to the NCO and the LMS loop
+// from the slicer back to the equalizer. The zone fields reach every unit
+// from the staging registers of ous_ctl, and each unit captures them on its
+// own sector-start beat.
 module ous_core #(
     parameter integer READERS = 1
 ) (
@@ -47,30 +48,32 @@ module ous_core #(
   );
 
   // Register file and sequencer
-  wire [     OUS_SF_W-1:0] ctl_sf;
+  wire [                      OUS_SF_W-1:0] ctl_sf;
   // The acquisition, LMS and joint-equalizer words and the reserved bits of
   // the staging copy have no reader in this build.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [OUS_ZONE_BITS-1:0] ctl_zone_stage;
+  wire [                 OUS_ZONE_BITS-1:0] ctl_zone_stage;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [             31:0] ctl_sync_pattern;
-  wire [             31:0] ctl_sync_ctrl;
-  wire [             31:0] ctl_sync_window;
-  wire [             31:0] ctl_ta_ctrl;
-  wire [             31:0] ctl_dropout_ctrl;
+  wire [                              31:0] ctl_sync_pattern;
+  wire [                              31:0] ctl_sync_ctrl;
+  wire [                              31:0] ctl_sync_window;
+  wire [                              31:0] ctl_ta_ctrl;
+  wire [                              31:0] ctl_dropout_ctrl;
 
-  wire [      READERS-1:0] fe_hold_event;
-  wire [   OUS_STEP_W-1:0] itp_step;
-  wire                     itp_step_sat;
-  wire                     sm_found;
-  wire [   OUS_BIDX_W-1:0] sm_stamp_bidx;
-  wire [  OUS_STAMP_W-1:0] sm_stamp_time;
-  wire                     sm_miss;
-  wire                     pck_close_valid;
-  wire [             21:0] pck_close_info;
-  wire                     pck_tlast_written;
-  wire                     pck_overflow;
-  wire                     pck_close_lost;
+  wire [                       READERS-1:0] fe_hold_event;
+  wire [                    OUS_STEP_W-1:0] itp_step;
+  wire                                      itp_step_sat;
+  wire                                      sm_found;
+  wire [                    OUS_BIDX_W-1:0] sm_stamp_bidx;
+  wire [                   OUS_STAMP_W-1:0] sm_stamp_time;
+  wire                                      sm_miss;
+  wire                                      pck_close_valid;
+  wire [                              21:0] pck_close_info;
+  wire                                      pck_tlast_written;
+  wire                                      pck_overflow;
+  wire                                      pck_close_lost;
+  wire [READERS*OUS_FSE_TAPS*OUS_TAP_W-1:0] fse_taps;
+  wire [                       READERS-1:0] fse_end;
 
   ous_ctl #(
       .READERS(READERS)
@@ -109,7 +112,9 @@ module ous_core #(
       .pck_close_info   (pck_close_info),
       .pck_tlast_written(pck_tlast_written),
       .pck_overflow     (pck_overflow),
-      .pck_close_lost   (pck_close_lost)
+      .pck_close_lost   (pck_close_lost),
+      .fse_taps         (fse_taps),
+      .fse_end          (fse_end[0])
   );
 
   // Zone fields, upper bits reserved
@@ -135,6 +140,12 @@ module ous_core #(
           ctl_zone_stage[32*(OUS_ZW_FSE_TAP0+tap/2)+16*(tap%2)+:OUS_TAP_W];
     end
   endgenerate
+
+  // Error sign of each beat's first baud, and that baud's lane and mu
+  wire                            tl_lms_valid;
+  wire                            tl_lms_err_neg;
+  wire [OUS_SLOTS*OUS_LANE_W-1:0] tl_slot_lane;
+  wire [  OUS_SLOTS*OUS_MU_W-1:0] tl_slot_mu;
 
   // Front end and equalizer per reader
   wire [  READERS*BEAT_FSE_W-1:0] fse_data;
@@ -165,16 +176,22 @@ module ous_core #(
       );
 
       ous_fse u_fse (
-          .clk         (clk),
-          .rst_n       (core_rst_n),
-          .fe_data     (fe_data),
-          .fe_sf       (fe_sf),
-          .fe_hold     (fe_hold),
-          .cfg_fse_taps(zone_fse_taps),
-          .cfg_fse_ctrl(zone_fse_ctrl),
-          .fse_data    (fse_data[BEAT_FSE_W*reader+:BEAT_FSE_W]),
-          .fse_sf      (fse_sf[OUS_SF_W*reader+:OUS_SF_W]),
-          .fse_hold    (fse_hold[reader])
+          .clk           (clk),
+          .rst_n         (core_rst_n),
+          .fe_data       (fe_data),
+          .fe_sf         (fe_sf),
+          .fe_hold       (fe_hold),
+          .cfg_fse_taps  (zone_fse_taps),
+          .cfg_fse_ctrl  (zone_fse_ctrl),
+          .tl_lms_valid  (tl_lms_valid),
+          .tl_lms_err_neg(tl_lms_err_neg),
+          .tl_lms_lane   (tl_slot_lane[OUS_LANE_W-1:0]),
+          .tl_lms_mu     (tl_slot_mu[OUS_MU_W-1:0]),
+          .fse_data      (fse_data[BEAT_FSE_W*reader+:BEAT_FSE_W]),
+          .fse_sf        (fse_sf[OUS_SF_W*reader+:OUS_SF_W]),
+          .fse_hold      (fse_hold[reader]),
+          .fse_taps      (fse_taps[OUS_FSE_TAPS*OUS_TAP_W*reader+:OUS_FSE_TAPS*OUS_TAP_W]),
+          .fse_end       (fse_end[reader])
       );
 
       assign zone_offsets[OUS_ZF_OFS_W*reader+:OUS_ZF_OFS_W] = zone_offset[16*reader+:OUS_ZF_OFS_W];
@@ -247,8 +264,6 @@ module ous_core #(
   wire [             OUS_CNT_W-1:0] tl_slot_cnt;
   wire [OUS_SLOTS*OUS_STREAM_W-1:0] tl_slot_sample;
   wire [             OUS_SLOTS-1:0] tl_slot_bit;
-  wire [  OUS_SLOTS*OUS_LANE_W-1:0] tl_slot_lane;
-  wire [    OUS_SLOTS*OUS_MU_W-1:0] tl_slot_mu;
   wire [            OUS_BIDX_W-1:0] tl_bidx;
   wire [            OUS_SIDX_W-1:0] tl_sidx;
   wire [              OUS_SF_W-1:0] tl_sf;
@@ -280,7 +295,9 @@ module ous_core #(
       .tl_slot_mu    (tl_slot_mu),
       .tl_bidx       (tl_bidx),
       .tl_sidx       (tl_sidx),
-      .tl_sf         (tl_sf)
+      .tl_sf         (tl_sf),
+      .tl_lms_valid  (tl_lms_valid),
+      .tl_lms_err_neg(tl_lms_err_neg)
   );
 
   // Sync mark

@@ -5,41 +5,43 @@
 module ous_ctl #(
     parameter integer READERS = 1
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          rd_gate,
-    input  wire [   3:0] zone_sel,
-    input  wire          apb_psel,
-    input  wire          apb_penable,
-    input  wire          apb_pwrite,
-    input  wire [  11:0] apb_paddr,
-    input  wire [  31:0] apb_pwdata,
-    input  wire [   3:0] apb_pstrb,
-    input  wire [   2:0] apb_pprot,
-    output wire          apb_pready,
-    output wire [  31:0] apb_prdata,
-    output wire          apb_pslverr,
-    output wire [   3:0] ctl_sf,
-    output wire [1023:0] ctl_zone_stage,
-    output wire [  31:0] ctl_sync_pattern,
-    output wire [  31:0] ctl_sync_ctrl,
-    output wire [  31:0] ctl_sync_window,
-    output wire [  31:0] ctl_ta_ctrl,
-    output wire [  31:0] ctl_dropout_ctrl,
-    output wire          irq,
-    input  wire          fe_hold_event,
-    input  wire [  23:0] itp_step,
-    input  wire          itp_step_sat,
-    input  wire          sm_found,
-    input  wire [  15:0] sm_stamp_bidx,
-    input  wire [  21:0] sm_stamp_time,
-    input  wire          sm_miss,
-    input  wire          acq_fail,
-    input  wire          pck_close_valid,
-    input  wire [  21:0] pck_close_info,
-    input  wire          pck_tlast_written,
-    input  wire          pck_overflow,
-    input  wire          pck_close_lost
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   rd_gate,
+    input  wire [            3:0] zone_sel,
+    input  wire                   apb_psel,
+    input  wire                   apb_penable,
+    input  wire                   apb_pwrite,
+    input  wire [           11:0] apb_paddr,
+    input  wire [           31:0] apb_pwdata,
+    input  wire [            3:0] apb_pstrb,
+    input  wire [            2:0] apb_pprot,
+    output wire                   apb_pready,
+    output wire [           31:0] apb_prdata,
+    output wire                   apb_pslverr,
+    output wire [            3:0] ctl_sf,
+    output wire [         1023:0] ctl_zone_stage,
+    output wire [           31:0] ctl_sync_pattern,
+    output wire [           31:0] ctl_sync_ctrl,
+    output wire [           31:0] ctl_sync_window,
+    output wire [           31:0] ctl_ta_ctrl,
+    output wire [           31:0] ctl_dropout_ctrl,
+    output wire                   irq,
+    input  wire                   fe_hold_event,
+    input  wire [           23:0] itp_step,
+    input  wire                   itp_step_sat,
+    input  wire                   sm_found,
+    input  wire [           15:0] sm_stamp_bidx,
+    input  wire [           21:0] sm_stamp_time,
+    input  wire                   sm_miss,
+    input  wire                   acq_fail,
+    input  wire                   pck_close_valid,
+    input  wire [           21:0] pck_close_info,
+    input  wire                   pck_tlast_written,
+    input  wire                   pck_overflow,
+    input  wire                   pck_close_lost,
+    input  wire [READERS*160-1:0] fse_taps,
+    input  wire                   fse_end
 );
 
   // The shared includes hold every width of the block, and one integer is
@@ -70,6 +72,9 @@ module ous_ctl #(
   wire                   ctl_zerr_rise;
   wire [            8:0] ctl_seq_status_next;
   wire [           31:0] ctl_ram_rdata;
+  wire                   ctl_snap_hit;
+  wire                   ctl_snap_ro;
+  wire [           31:0] ctl_snap_rdata;
 
   // Protection attributes carry no meaning here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -124,7 +129,31 @@ module ous_ctl #(
       .pck_close_info     (pck_close_info),
       .pck_tlast_written  (pck_tlast_written),
       .pck_overflow       (pck_overflow),
-      .pck_close_lost     (pck_close_lost)
+      .pck_close_lost     (pck_close_lost),
+      .ctl_snap_hit       (ctl_snap_hit),
+      .ctl_snap_ro        (ctl_snap_ro),
+      .ctl_snap_rdata     (ctl_snap_rdata)
+  );
+
+  // Equalizer tap snapshot
+  ous_ctl_snap #(
+      .READERS(READERS)
+  ) u_snap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb_psel      (apb_psel),
+      .apb_penable   (apb_penable),
+      .apb_pwrite    (apb_pwrite),
+      .apb_paddr     (apb_paddr),
+      .apb_pwdata    (apb_pwdata),
+      .apb_pstrb     (apb_pstrb),
+      .apb_pready    (apb_pready),
+      .apb_pslverr   (apb_pslverr),
+      .fse_taps      (fse_taps),
+      .fse_end       (fse_end),
+      .ctl_snap_hit  (ctl_snap_hit),
+      .ctl_snap_ro   (ctl_snap_ro),
+      .ctl_snap_rdata(ctl_snap_rdata)
   );
 
   // Sequencer and staging

@@ -52,7 +52,10 @@ module ous_ctl_regs #(
     input  wire [21:0] pck_close_info,
     input  wire        pck_tlast_written,
     input  wire        pck_overflow,
-    input  wire        pck_close_lost
+    input  wire        pck_close_lost,
+    input  wire        ctl_snap_hit,
+    input  wire        ctl_snap_ro,
+    input  wire [31:0] ctl_snap_rdata
 );
 
   // The shared includes hold every width of the block, and one integer is
@@ -204,7 +207,11 @@ module ous_ctl_regs #(
         ctl_reg_ro = 1'b1;
         ctl_reg_rdata[OUS_STEP_W-1:0] = itp_step;
       end
-      default:              ctl_reg_hit = 1'b0;
+      default: begin
+        ctl_reg_hit   = ctl_snap_hit;
+        ctl_reg_ro    = ctl_snap_ro;
+        ctl_reg_rdata = ctl_snap_rdata;
+      end
     endcase
   end
 

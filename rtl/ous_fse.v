@@ -2,7 +2,8 @@
 // form a 16-tap dot product over the current FE beat and the 15 samples
 // before it. The input beat is registered together with the tap capture, so
 // a start beat multiplies with its new taps from the first stage on, even
-// where its window reaches into the previous sector.
+// where its window reaches into the previous sector. The taps themselves
+// live in the LMS unit, which adapts them from the slicer's error sign.
 module ous_fse (
     clk,
     rst_n,
@@ -11,9 +12,15 @@ module ous_fse (
     fe_hold,
     cfg_fse_taps,
     cfg_fse_ctrl,
+    tl_lms_valid,
+    tl_lms_err_neg,
+    tl_lms_lane,
+    tl_lms_mu,
     fse_data,
     fse_sf,
-    fse_hold
+    fse_hold,
+    fse_taps,
+    fse_end
 );
 
   // The shared includes declare every width of the block, and the gain
@@ -39,29 +46,18 @@ module ous_fse (
   input wire [OUS_SF_W-1:0] fe_sf;
   input wire fe_hold;
   input wire [TAPS_W-1:0] cfg_fse_taps;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // FSE_CTRL drives sign-sign LMS, which is not built yet
   input wire [31:0] cfg_fse_ctrl;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input wire tl_lms_valid;
+  input wire tl_lms_err_neg;
+  input wire [OUS_LANE_W-1:0] tl_lms_lane;
+  input wire [OUS_MU_W-1:0] tl_lms_mu;
   output wire [FSE_BUS_W-1:0] fse_data;
   output wire [OUS_SF_W-1:0] fse_sf;
   output wire fse_hold;
+  output wire [TAPS_W-1:0] fse_taps;
+  output wire fse_end;
 
   genvar lane;
-
-  // Tap register
-  wire fse_start;
-  reg [TAPS_W-1:0] fse_taps;
-
-  assign fse_start = fe_sf[OUS_SF_START] & ~fe_sf[OUS_SF_ZERR];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fse_taps <= {TAPS_W{1'b0}};
-    end else if (fse_start) begin
-      fse_taps <= cfg_fse_taps;
-    end
-  end
 
   // Input beat and history, oldest sample in the low bits
   reg [FE_BUS_W-1:0] fse_cur_s1;
@@ -79,6 +75,27 @@ module ous_fse (
   end
 
   assign fse_line_s1 = {fse_cur_s1, fse_hist_s1};
+
+  // Taps and their adaptation
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the bound checker only
+  wire fse_lms_apply;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ous_fse_lms u_lms (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fe_sf         (fe_sf),
+      .fse_cur_s1    (fse_cur_s1),
+      .cfg_fse_taps  (cfg_fse_taps),
+      .cfg_fse_ctrl  (cfg_fse_ctrl),
+      .tl_lms_valid  (tl_lms_valid),
+      .tl_lms_err_neg(tl_lms_err_neg),
+      .tl_lms_lane   (tl_lms_lane),
+      .tl_lms_mu     (tl_lms_mu),
+      .fse_taps      (fse_taps),
+      .fse_lms_apply (fse_lms_apply)
+  );
 
   // Lane i sees the 16 samples ending with lane i of the current beat
   generate
@@ -113,6 +130,7 @@ module ous_fse (
   end
 
   assign fse_sf   = fse_sf_line[FLAG_STAGES*OUS_SF_W-1-:OUS_SF_W];
+  assign fse_end  = fse_sf_s1[OUS_SF_END];
   assign fse_hold = fse_hold_line[FLAG_STAGES-1];
 
 endmodule

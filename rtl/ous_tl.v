@@ -3,6 +3,8 @@
 // cycles after the interpolator. The detector runs beside the slicer and
 // finishes in the loop-filter stage, so a beat's loop result leaves four
 // cycles after its slots came in and the NCO can use it in the cycle after.
+// The sign of the error of each beat's first baud leaves with the decisions,
+// for the equalizer's LMS.
 module ous_tl (
     clk,
     rst_n,
@@ -30,7 +32,9 @@ module ous_tl (
     tl_loop_valid,
     tl_loop_adj,
     tl_loop_dstep,
-    tl_loop_epoch
+    tl_loop_epoch,
+    tl_lms_valid,
+    tl_lms_err_neg
 );
   /* verilator lint_off UNUSEDPARAM */
   /* verilator lint_off WIDTHEXPAND */
@@ -80,6 +84,8 @@ module ous_tl (
   output wire [OUS_ADJ_W-1:0] tl_loop_adj;
   output wire [OUS_DSTEP_W-1:0] tl_loop_dstep;
   output wire [OUS_EPOCH_W-1:0] tl_loop_epoch;
+  output reg tl_lms_valid;
+  output wire tl_lms_err_neg;
 
   // Zone fields, captured on the start beat and used by that beat already
   wire tl_restart = itp_sf[OUS_SF_START] && !itp_sf[OUS_SF_ZERR];
@@ -119,6 +125,7 @@ module ous_tl (
   reg [OUS_SLOTS*OUS_MU_W-1:0] tl_mu_s1;
   reg [OUS_BIDX_W-1:0] tl_bidx_s1;
   reg [OUS_SIDX_W-1:0] tl_sidx_s1;
+  reg tl_lms_valid_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,6 +139,7 @@ module ous_tl (
       tl_mu_s1 <= {(OUS_SLOTS * OUS_MU_W) {1'b0}};
       tl_bidx_s1 <= {OUS_BIDX_W{1'b0}};
       tl_sidx_s1 <= {OUS_SIDX_W{1'b0}};
+      tl_lms_valid_s1 <= 1'b0;
     end else begin
       tl_cnt_s1 <= itp_slot_cnt;
       tl_sf_s1 <= itp_sf;
@@ -143,6 +151,7 @@ module ous_tl (
       tl_mu_s1 <= itp_slot_mu;
       tl_bidx_s1 <= itp_bidx;
       tl_sidx_s1 <= itp_sidx;
+      tl_lms_valid_s1 <= itp_track && !itp_hold && (tl_gear != GEAR_0);
     end
   end
 
@@ -185,6 +194,7 @@ module ous_tl (
       tl_valid_s2 <= 1'b0;
       tl_kp_s2 <= {OUS_SHIFT_W{1'b0}};
       tl_ki_s2 <= {OUS_SHIFT_W{1'b0}};
+      tl_lms_valid <= 1'b0;
     end else begin
       tl_slot_cnt <= tl_cnt_s1;
       tl_slot_lane <= tl_lane_s1;
@@ -196,8 +206,19 @@ module ous_tl (
       tl_valid_s2 <= tl_valid_s1;
       tl_kp_s2 <= tl_gain_s1[OUS_ZF_KP_LSB+:OUS_SHIFT_W];
       tl_ki_s2 <= tl_gain_s1[OUS_ZF_KI_LSB+:OUS_SHIFT_W];
+      tl_lms_valid <= tl_lms_valid_s1;
     end
   end
+
+  // Error sign of slot 0 for the equalizer
+  ous_tl_lms u_lms (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .itp_slot_data (itp_slot_data[OUS_ITP_W-1:0]),
+      .tl_target     (tl_target),
+      .tl_dec_prev   (tl_dec[HIST-1:HIST-2]),
+      .tl_lms_err_neg(tl_lms_err_neg)
+  );
 
   // Detector, stages 1 to 3
   wire [2*SUM_W-1:0] tl_sum_s3;

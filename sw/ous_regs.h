@@ -26,6 +26,8 @@
 #define OUS_REG_SECTOR_INFO 0x048u
 #define OUS_REG_SECTOR_COUNT 0x04Cu
 #define OUS_REG_NCO_STEP 0x050u
+#define OUS_REG_LMS_SNAP 0x060u
+#define OUS_REG_LMS_TAP(reader, word) (0x080u + (reader) * 0x20u + (word) * 4u)
 
 /* Zone table window, shadow bank only */
 #define OUS_ZONE_BASE 0x800u
@@ -113,6 +115,16 @@
 /* SECTOR_COUNT and NCO_STEP */
 #define OUS_SECTOR_COUNT_MASK 0x0000FFFFu
 #define OUS_NCO_STEP_MASK 0x00FFFFFFu
+
+/* LMS_SNAP; reads give PENDING in bit 0 */
+#define OUS_SNAP_TAKE (1u << 0)
+#define OUS_SNAP_PENDING (1u << 0)
+#define OUS_SNAP_AT_END (1u << 1)
+#define OUS_SNAP_DONE (1u << 2)
+
+/* LMS_TAP words, two signed 10-bit taps each as in FSE_TAP */
+#define OUS_LMS_TAP_WORDS 8u
+#define OUS_LMS_TAP_WORD(tap) ((tap) / 2u)
 
 /* Zone words */
 #define OUS_ZW_STEP 0u

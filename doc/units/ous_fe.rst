@@ -99,37 +99,7 @@ history fills with zeros, as the datapath specification requires.
 Equalizer
 ---------
 
-Each lane forms ``sat_10(round_8(sum h_m v_(n-m)))`` over 16 samples in
-three stages behind an input register.
-
-===== ============================================ ==========================
-cycle work                                         registered at the end
-===== ============================================ ==========================
-b+3   FE beat on the port, tap capture             ``fse_cur_s1``,
-                                                   ``fse_hist_s1``, ``fse_taps``
-b+4   16 products of 8 x 10 bits, added in pairs   ``fse_pair_s2``, 8 x 19 bits
-b+5   two adder levels, pairs to halves            ``fse_half_lo_s3``,
-                                                   ``fse_half_hi_s3``, 21 bits
-b+6   last add with the rounding constant, shift   ``fse_data``
-      and saturation
-===== ============================================ ==========================
-
-The window is 23 samples: the current beat, the beat before and lanes 1 to
-7 of the beat before that. Lane ``i`` uses samples ``i`` to ``i + 15`` of
-it, with tap 0 on the newest. The full sum needs 22 bits, and no stage can
-overflow because 16 products of at most 2^16 stay below 2^21.
-
-The taps are captured at the end of the cycle in which the start beat is on
-``fe_data``, and the same beat is multiplied one cycle later. The whole start
-beat, including outputs whose window reaches into earlier beats, therefore
-uses the new taps, and no bypass multiplexer sits in front of the
-multipliers. The input register, the history and the taps are reset, so the
-history is 0 after reset. The product and sum registers hold data only and
-have no reset. The flags and hold are delayed in reset registers.
-
-Sign-sign LMS is not built yet. It will update ``fse_taps`` in place, with
-the capture on the start beat kept as the load path, and ``cfg_fse_ctrl`` is
-not read until then.
+The equalizer and its LMS adaptation have their own note (``ous_fse.rst``).
 
 Look-ahead delay
 ----------------
@@ -154,11 +124,9 @@ Checkers and results
 value on updates from beats that are inactive or held (it derives the
 active flag from ``ctl_sf`` itself), that GAIN_LOAD loads the gain, that
 hold is the OR of the two flags, that the hold event is hold on an active
-beat, and the flag latency. ``ous_fse_chk`` asserts that the taps change
-only on a start beat without zone_err, that they load the staged taps there,
-and the flag and hold latency.
+beat, and the flag latency.
 
 Synthesized alone at the slow corner against the block's SDC, each unit
 meets the 3.0 ns clock by the layout estimate: ``ous_fe`` with about 3,200
-cells, ``ous_fse`` with about 20,400 cells (2,000 of them flops) and
-``ous_lad`` with 1,700 flops.
+cells and ``ous_lad`` with 1,700 flops. The equalizer's figures are on the
+timing page.

@@ -5,7 +5,9 @@ module ous_fse_chk (
     fe_sf,
     fe_hold,
     cfg_fse_taps,
+    cfg_fse_ctrl,
     fse_taps,
+    fse_lms_apply,
     fse_sf,
     fse_hold
 );
@@ -15,6 +17,7 @@ module ous_fse_chk (
   /* verilator lint_off UNUSEDPARAM */
   /* verilator lint_off WIDTHEXPAND */
   `include "ous_defs.vh"
+  `include "ous_regs.vh"
   /* verilator lint_on WIDTHEXPAND */
   /* verilator lint_on UNUSEDPARAM */
 
@@ -28,7 +31,9 @@ module ous_fse_chk (
   input logic [OUS_SF_W-1:0] fe_sf;
   input logic fe_hold;
   input logic [TAPS_W-1:0] cfg_fse_taps;
+  input logic [31:0] cfg_fse_ctrl;
   input logic [TAPS_W-1:0] fse_taps;
+  input logic fse_lms_apply;
   input logic [OUS_SF_W-1:0] fse_sf;
   input logic fse_hold;
 
@@ -36,12 +41,33 @@ module ous_fse_chk (
 
   assign start = fe_sf[OUS_SF_START] && !fe_sf[OUS_SF_ZERR];
 
-  // Taps move only on the start beat
+  // Taps move only on the start beat or an LMS update
   a_taps_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !start |=> $stable(fse_taps));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    !start && !fse_lms_apply |=> $stable(fse_taps));
 
   a_taps_load :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |=> fse_taps == $past(cfg_fse_taps));
+
+  // LMS. An update from beat b is written at the end of cycle b + 35, so
+  // the taps it moves show in cycle b + 36; beat b's hold is at this input in
+  // cycle b + 3. A start beat in cycle b + 35 loads the zone's taps instead.
+  logic lms_en;
+
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) lms_en <= 1'b0;
+    else if (start) lms_en <= cfg_fse_ctrl[OUS_ZF_LMS_EN];
+
+  a_lms_hold_freeze :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    fe_hold |-> ##(OUS_LMS_DELAY + 1) ($stable(fse_taps) || $past(start)));
+
+  a_lms_off :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    !lms_en && !start |=> $stable(fse_taps));
+
+  c_lms_hold :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) lms_en && fe_hold);
 
   // Flags and hold four cycles behind the input
   a_sf_latency :
@@ -61,7 +87,9 @@ bind ous_fse ous_fse_chk u_fse_chk (
     .fe_sf       (fe_sf),
     .fe_hold     (fe_hold),
     .cfg_fse_taps(cfg_fse_taps),
+    .cfg_fse_ctrl(cfg_fse_ctrl),
     .fse_taps    (fse_taps),
+    .fse_lms_apply(fse_lms_apply),
     .fse_sf      (fse_sf),
     .fse_hold    (fse_hold)
 );

@@ -29,6 +29,13 @@ localparam integer OUS_FSE_TAPS = 16;
 localparam integer OUS_TAP_W = 10;
 localparam integer OUS_FSE_SHIFT = 8;
 
+// Sign-sign LMS
+localparam integer OUS_LMS_ACC_W = 16;
+localparam integer OUS_LMS_FRAC_W = OUS_LMS_ACC_W - OUS_TAP_W;
+localparam integer OUS_LMS_RGR_W = 15;
+localparam integer OUS_LMS_HIST = 31;
+localparam integer OUS_LMS_DELAY = 32;
+
 // NCO, 2.22 step and 3.22 phase
 localparam integer OUS_FRAC_W = 22;
 localparam integer OUS_STEP_W = 24;

@@ -24,6 +24,10 @@ localparam [11:0] OUS_REG_SYNC_TIME = 12'h044;
 localparam [11:0] OUS_REG_SECTOR_INFO = 12'h048;
 localparam [11:0] OUS_REG_SECTOR_COUNT = 12'h04C;
 localparam [11:0] OUS_REG_NCO_STEP = 12'h050;
+localparam [11:0] OUS_REG_LMS_SNAP = 12'h060;
+localparam [11:0] OUS_REG_LMS_TAP0 = 12'h080;
+localparam [11:0] OUS_LMS_TAP_STRIDE = 12'h020;
+localparam integer OUS_LMS_TAP_WORDS = 8;
 
 // Zone table window, shadow bank of each zone
 localparam [11:0] OUS_ZONE_BASE = 12'h800;
@@ -52,6 +56,11 @@ localparam integer OUS_SEQ_STALE = 5;
 localparam integer OUS_SEQ_COPY = 6;
 localparam integer OUS_SEQ_OPEN = 7;
 localparam integer OUS_SEQ_LOCK = 8;
+
+// LMS_SNAP fields
+localparam integer OUS_SNAP_TAKE = 0;
+localparam integer OUS_SNAP_AT_END = 1;
+localparam integer OUS_SNAP_DONE = 2;
 
 // SYNC_CTRL fields
 localparam integer OUS_SYNC_EN = 0;
