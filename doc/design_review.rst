@@ -90,4 +90,38 @@ sector and pushed the next start beat to  beat included, has two to seven       
 a single instant.                         instants.
 The step register left reset at 0 and     The step resets to 2.0 and the zone      model self-test, itp
 was clamped on the first idle beat.       step is clamped on its load.             unit ``step_sat``
+A beat dropped behind a pending close     Any drop sets the sector dropping, so    pck proof ``order``
+left the rest of its sector to be         the rest of it is dropped and it closes  (no hole), checker
+written, so the sector had a hole in the  bad. Only a full FIFO sets OVERFLOW.     ``a_drop_rest``, pck
+middle.                                                                            unit ``hole``,
+                                                                                   top-level
+                                                                                   ``close_hole``
+Registers set by internal events had no   The interface specification gives the    top-level
+fixed timing at the ports, so the         cycle from which each one reads new,     ``status_timing``;
+scoreboard compared them within 4         counted from the rise, the end beat or   every register read
+cycles.                                   the write of the TLAST beat.             of every top-level
+                                                                                   test is compared
+                                                                                   with the value of
+                                                                                   its own cycle
+With the hand-made readback zones of the  The top-level tests design the taps,     top-level ``osr125``,
+top-level tests the Lorentzian sectors    target and loop shifts of each readback  ``osr200``,
+rarely found the sync mark.               zone as the target harness does, and     ``osr333`` (at least
+                                          place bit 0 on an NCO instant. Each run  two of three marks
+                                          prints how many marks it found.          found), ``random``
+A run from a random register state began  Every run starts with the reset          top-level
+with the reset already low, so the        released, and the falling edge comes     ``random_init``
+synchronized reset could start low and    after two clock edges. The control
+see no edge, and outputs kept their       outputs are checked every 0.1 ns from
+random values until the first clock.      that edge.
+Sign-sign LMS was not built.              Built as specified (datapath             top-level ``lms_pw50``
+                                          specification, sign-sign LMS), with a    (SNR recovery),
+                                          tap snapshot for software.               ``lms_hold`` (checker
+                                                                                   ``a_lms_hold_freeze``),
+                                                                                   ``lms_off``,
+                                                                                   ``lms_zone``,
+                                                                                   ``lms_regs``;
+                                                                                   ``make targets-lms``
+CI stopped when a tool it uses was        ``.ci/run`` installs each missing tool   every CI run
+missing instead of installing it.         from Debian's packages or PyPI, and
+                                          fails only when an install fails.
 ========================================= ======================================== =====================

@@ -16,8 +16,6 @@ acquisition unit (ous_acq)         Not built. Zones run in acquisition-bypass
                                    step at a programmed baud with no jump. The
                                    rules the other units depend on are in the
                                    datapath specification.
-sign-sign LMS in ous_fse           Not built. The taps stay as loaded from the
-                                   zone, whatever LMS_EN says.
 ous_2r (second reader, joint       Not built. Its ports and zone fields are
 equalizer, reader offsets)         specified, and ous_itp already builds two
                                    interpolator banks, but the offsets are not
@@ -61,21 +59,19 @@ Murphi models of the protocol      Not written. The block's main job is not a
 Weaknesses
 ----------
 
-- Register values set by internal events (STATUS, SEQ_STATUS, SYNC_INDEX,
-  SYNC_TIME, SECTOR_INFO, SECTOR_COUNT, NCO_STEP) and ``irq`` are compared
-  by the top-level scoreboard within a window of 4 cycles, because the
-  specification does not fix their timing at the ports.
-- With the readback zone settings of the top-level tests the Lorentzian
-  sectors rarely find the sync mark, so SYNC_FOUND is exercised by the
-  tests with NRZ input.
-- From a random register state in two-state simulation, outputs can hold
-  their random value until the first clock edge under reset, because the
-  reset already reads low at time zero and no edge triggers the
-  asynchronous reset. The top-level tests check the ports from the first
-  clock edge on.
+- Readback sectors of the top-level tests find the sync mark only because
+  bit 0 is placed on an NCO instant, as in the target harness. Without
+  acquisition, a sector started at a random phase can leave the loop near
+  half a baud for hundreds of bauds.
+- At 16 dB input SNR the loop slips in bypass mode, so the output SNR that
+  ``lms_pw50`` measures on the written bits falls within a sector with
+  fixed taps and with LMS alike. The test therefore compares the two runs
+  of the same sector rather than an absolute figure.
+- The runs from a random register state hold the reset released for two
+  clock edges before the falling edge, so that the synchronized reset sees
+  an edge. With the edge at time 0, one seed kept PREADY high from the edge
+  to the first clock, as the simulator clears a flop whose asynchronous
+  reset never changed only on a clock edge.
 - The fakeregfile macro of the output FIFO is taken as active-high write
   and read enables with a write mask of ones. The platform has no matching
   simulation model, so the mapping has not been simulated.
-- A beat dropped only because a close was pending does not drop the rest
-  of its sector, so such a sector can have a hole in the middle. It is
-  marked bad.

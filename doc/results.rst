@@ -165,6 +165,53 @@ the RMS timing error has a median of 0.061 T and is never below 0.028 T,
 so the tracking loop as programmed here does not reach 0.03 T at 16 dB.
 The loop gains follow the rule above, which came from the study below.
 
+LMS
+---
+
+Sign-sign LMS adapts the 15 taps beside the main one from gear 1 on, one
+update per NCO beat. We ran the reduced set again with LMS on in every zone
+(``make targets-lms``, whose ``TGT_LMS_SHIFT`` sets the step shift and is 3
+unless given), against the same floating-point model, which keeps the
+zone's taps. In both LMS runs the Python copy of the datapath, with its own
+LMS, matched the block bit for bit in all 48 sectors.
+
+============================ ===================== ===================== =====================
+target, 48 sectors           LMS off               LMS on, step shift 3  LMS on, step shift 5
+                             (``make targets``)    (``make               (``make targets-lms
+                                                   targets-lms``)        TGT_LMS_SHIFT=5``)
+============================ ===================== ===================== =====================
+output SNR, OSR 1.25 to 1.70 met in 6 of 16, worst met in 6 of 16, worst met in 4 of 16, worst
+                             loss 2.09 dB          loss 2.00 dB          loss 2.09 dB
+output SNR, OSR 1.70 to 2.60 met in 12 of 16,      met in 13 of 16,      met in 11 of 16,
+                             worst loss 3.49 dB    worst loss 2.78 dB    worst loss 3.29 dB
+output SNR, OSR 2.60 to 3.33 met in 14 of 16,      met in 14 of 16,      met in 12 of 16,
+                             worst loss 1.23 dB    worst loss 1.19 dB    worst loss 1.76 dB
+median SNR loss by band      0.55, 0.26, 0.23 dB   0.51, 0.27, 0.24 dB   0.55, 0.33, 0.28 dB
+cycle slips                  18 in 6 sectors       18 in 5 sectors       21 in 7 sectors
+sync index exact             46 of 48              47 of 48              47 of 48
+============================ ===================== ===================== =====================
+
+The harness designs each zone's taps for the sector's own PW50, so LMS has
+little to correct there, and a larger step mostly adds tap noise. Its use
+is a zone whose taps no longer fit the channel. The top-level test
+``lms_pw50`` (``make test-top``) runs one sector of PW50/T 2.6 at OSR 2.0
+and 16 dB twice, on taps designed for PW50/T 1.6 with the target for 2.6,
+first with the taps fixed and then with LMS at step shift 5. The output SNR
+is taken on the written bits (verification page).
+
+============== ===================== ===================== ======================
+seed           run                   first 512 data bits   last 1,024 data bits
+============== ===================== ===================== ======================
+42             fixed taps            4.93 dB               0.55 dB
+42             LMS                   5.76 dB               5.30 dB
+43             fixed taps            5.96 dB               1.53 dB
+43             LMS                   5.92 dB               5.15 dB
+============== ===================== ===================== ======================
+
+With the fixed taps the loop slips later in the sector, which the SNR on
+the written bits counts as noise. With LMS the sector holds about 5 dB to
+its end.
+
 Loop gains
 ----------
 

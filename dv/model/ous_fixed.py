@@ -67,6 +67,76 @@ def farrow(window, mu_code, widths):
     return int(sat(value, widths["itp"]))
 
 
+LMS_EN = 1 << 8
+LMS_ACC_W = 16
+LMS_FRAC_W = 6
+LMS_DELAY = 32
+
+
+class Equalizer:
+    """The equalizer beat by beat with sign-sign LMS, at the nominal widths.
+
+    The start beat loads the accumulators with the zone's taps times 2^6.
+    The update from NCO beat u, taken from its slot 0, is made before the
+    equalizer takes beat u + 32, so it first shapes that beat's outputs.
+    """
+
+    def __init__(self, front, taps, fse_ctrl, origin, widths):
+        if widths != DEFAULT_WIDTHS:
+            raise ValueError("LMS runs at the nominal widths only")
+        self.front = np.asarray(front, dtype=np.int64)
+        self.origin = origin
+        self.acc = [int(t) << LMS_FRAC_W for t in taps]
+        self.main = fse_ctrl & 15
+        self.shift = (fse_ctrl >> 12) & 15
+        self.out = equalizer(self.front, taps, widths)
+        self.done = None
+        self.pending = {}
+        self.updates = 0
+
+    def taps(self):
+        return [a >> LMS_FRAC_W for a in self.acc]
+
+    def start(self, beat):
+        """Beats from the start beat on are computed here, beat by beat."""
+        self.done = beat
+
+    def ready(self, beat):
+        """Outputs of every beat up to and including this one."""
+        while self.done <= beat:
+            x = self.done
+            update = self.pending.pop(x, None)
+            if update is not None:
+                self._apply(*update)
+            taps = self.taps()
+            for lane in range(8):
+                n = 8 * x + lane - self.origin
+                if n < 0 or n >= len(self.front):
+                    continue
+                total = 0
+                for m in range(16):
+                    if n - m >= 0:
+                        total += taps[m] * int(self.front[n - m])
+                self.out[n] = int(sat(round_shift(total, 8), 10))
+            self.done += 1
+
+    def update(self, beat, lane, mu_code, z, d):
+        """Queue the update from slot 0 of NCO beat `beat`."""
+        self.pending[beat + LMS_DELAY] = (8 * beat + lane - self.origin, mu_code, 1 if z - d >= 0 else -1)
+
+    def _apply(self, n, mu_code, error_sign):
+        v = self.front
+        for m in range(16):
+            if m == self.main:
+                continue
+            v0 = int(v[n - m])
+            v1 = int(v[n - m + 1])
+            regressor = 64 * v0 + mu_code * (v1 - v0)
+            sign = 1 if regressor >= 0 else -1
+            self.acc[m] = int(sat(self.acc[m] - error_sign * sign * (1 << self.shift), LMS_ACC_W))
+        self.updates += 1
+
+
 class FixedLoop:
     """One sector through NCO, Farrow, slicer, detector and loop filter.
 
@@ -92,9 +162,15 @@ class FixedLoop:
         guard = one >> 6
         step_min = (oc.STEP_MIN * one) >> oc.FRAC_W
         step_max = (oc.STEP_MAX * one) >> oc.FRAC_W
-        if equalized is None:
-            equalized = equalizer(front_end(sector["samples"], w), fields["taps"], w)
         origin = 8 * sector["adc_first"]
+        fse_ctrl = int(sector.get("zone", [0] * 32)[12])
+        adapt = None
+        if equalized is None and fse_ctrl & LMS_EN:
+            adapt = Equalizer(front_end(sector["samples"], w), fields["taps"], fse_ctrl, origin, w)
+            adapt.start(first_beat)
+            equalized = adapt.out
+        elif equalized is None:
+            equalized = equalizer(front_end(sector["samples"], w), fields["taps"], w)
         if last_beat is None:
             last_beat = sector["adc_first"] + len(sector["samples"]) // 8 - 2
         step_zone = (fields["step"] * one) >> oc.FRAC_W
@@ -129,7 +205,9 @@ class FixedLoop:
             beat_tracking = tracking
             first_baud = baud
             total = 0
-            for c in instants:
+            if adapt is not None:
+                adapt.ready(beat + 1)
+            for slot, c in enumerate(instants):
                 lane = c >> frac
                 mu_code = (c >> (frac - w["mu"])) & ((1 << w["mu"]) - 1)
                 base = 8 * beat + lane - origin
@@ -141,6 +219,8 @@ class FixedLoop:
                     total += z * prev_d - prev_z * d
                 prev_z, prev_d = z, d
                 prev_a = [a, prev_a[0]]
+                if adapt is not None and slot == 0 and beat_tracking and first_baud >= fields["gear1"]:
+                    adapt.update(beat, lane, mu_code, z, d)
                 times.append(8 * beat + c / one)
                 samples.append(z)
                 decisions.append(1 if a > 0 else 0)
@@ -164,6 +244,7 @@ class FixedLoop:
             step = min(max(use + delta, step_min), step_max)
 
         return {
+            "lms_updates": adapt.updates if adapt is not None else 0,
             "times": np.array(times),
             "samples": np.array(samples, dtype=np.int64),
             "bits": np.array(decisions, dtype=np.int64),

@@ -70,11 +70,14 @@ def program_loop(words, design, osr_milli, pw50_centi, loop=None):
     return words, shifts
 
 
-def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, lead, snr=None, speed=None):
+def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, lead, snr=None, speed=None, lms=None):
     snr = SNR_DB if snr is None else snr
     speed = SPEED_PPM if speed is None else speed
     words, design = oc.make_zone(osr, pw50, PEAK_LSB, snr, HANDOFF, LOOP["gears"], step_ratio)
     words, design["shifts"] = program_loop(words, design, osr, pw50)
+    if lms is not None:
+        # LMS_EN and the step shift in FSE_CTRL, beside the main tap index
+        words[12] |= (1 << 8) | ((lms & 15) << 12)
     sector = {
         "id": sid,
         "seed": seed,
@@ -107,7 +110,7 @@ def _record(arguments):
     return sector_record(*arguments)
 
 
-def target_set(count, seed, reduced, jobs=1):
+def target_set(count, seed, reduced, jobs=1, lms=None):
     """Random sectors; the reduced set cycles the three OSR corners."""
     rng = np.random.default_rng(seed)
     calls = []
@@ -122,7 +125,7 @@ def target_set(count, seed, reduced, jobs=1):
         residual = rng.uniform(-RESIDUAL_PPM, RESIDUAL_PPM) * 1e-6
         lead = int(rng.integers(32, 64))
         step_ratio = (1.0 + residual) / (1.0 + freq * 1e-6)
-        calls.append((sid, seed * 100000 + sid, osr, pw50, freq, clock, step_ratio, lead))
+        calls.append((sid, seed * 100000 + sid, osr, pw50, freq, clock, step_ratio, lead, None, None, lms))
     if jobs > 1:
         with ProcessPoolExecutor(jobs) as pool:
             return list(pool.map(_record, calls, chunksize=16))
@@ -168,11 +171,12 @@ def main():
     parser.add_argument("--chunks", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--only", type=int, help="keep this sector alone, for a replay")
+    parser.add_argument("--lms", type=int, help="enable LMS in every zone with this step shift")
     args = parser.parse_args()
     if args.kind == "ppm":
         records = ppm_set(args.count, args.seed)
     else:
-        records = target_set(args.count, args.seed, args.kind == "reduced", args.jobs)
+        records = target_set(args.count, args.seed, args.kind == "reduced", args.jobs, args.lms)
     if args.only is not None:
         records = [r for r in records if r[0]["id"] == args.only]
         if not records:

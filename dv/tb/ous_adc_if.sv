@@ -4,6 +4,10 @@ interface ous_adc_if (
 );
   logic [47:0] adc_data;
 
+  // Channel sample of lane 0 of the beat on adc_data, -1 for a beat not
+  // taken from the channel; testbench bookkeeping only
+  longint chan_sample = -1;
+
   clocking mon_cb @(posedge clk);
     default input #1step;
     input adc_data;

@@ -2,7 +2,7 @@
 
 class ous_ctl_model;
 
-  localparam int WINDOW = 4;
+  localparam int WINDOW = 0;
   localparam int HIST = 64;
   localparam int COPY_CYCLES = 33;
   localparam int READERS = 1;
@@ -38,6 +38,15 @@ class ous_ctl_model;
   bit [15:0] sector_count;
   bit [23:0] nco_step;
 
+  // Tap snapshot: request, result, and what the datapath shows this cycle
+  bit snap_pending;
+  bit snap_at_end;
+  bit snap_done;
+  int snap_tap[OUS_FSE_TAPS];
+  int fse_taps_now[OUS_FSE_TAPS];
+  bit fse_end_now;
+  int snapshots;
+
   // Sequencer
   bit [3:0] staged_zone;
   bit staged_valid;
@@ -62,9 +71,22 @@ class ous_ctl_model;
   bit apb_setup_in_reset;
   int apb_reset_waits;
 
-  // History of volatile registers, indexed by cycle. Registers set by
-  // datapath events are compared against the model within WINDOW cycles
-  // either side, because only the port timing of those events is fixed.
+  // History of volatile registers, indexed by cycle. Every read is compared
+  // with the value of its own cycle; events are applied from the cycle in
+  // which the interface specification makes them read new.
+  localparam int EV_STATUS = 0;
+  localparam int EV_SECTOR_COUNT = 1;
+  localparam int EV_SECTOR_INFO = 2;
+  localparam int EV_SYNC = 3;
+  localparam int EV_NCO_STEP = 4;
+
+  typedef struct {
+    longint cycle;
+    int kind;
+    longint value;
+    longint extra;
+  } event_t;
+  event_t events[$];
   bit [31:0] hist[HIST][V_COUNT];
   longint hist_cycle[HIST];
 
@@ -75,6 +97,8 @@ class ous_ctl_model;
     bit [11:0] addr;
   } late_check_t;
   late_check_t late[$];
+  int first_reads[V_COUNT];
+  int last_reads[V_COUNT];
 
   // Counts seen by the tests
   longint now;
@@ -95,6 +119,13 @@ class ous_ctl_model;
     zone_errors = 0;
     copies_done = 0;
     apb_transfers = 0;
+    snapshots = 0;
+    foreach (first_reads[i]) begin
+      first_reads[i] = 0;
+      last_reads[i] = 0;
+    end
+    foreach (fse_taps_now[m]) fse_taps_now[m] = 0;
+    fse_end_now = 1'b0;
     foreach (hist_cycle[i]) hist_cycle[i] = -1;
     reset();
   endfunction
@@ -115,6 +146,10 @@ class ous_ctl_model;
     sector_info = '0;
     sector_count = '0;
     nco_step = '0;
+    snap_pending = 1'b0;
+    snap_at_end = 1'b0;
+    snap_done = 1'b0;
+    foreach (snap_tap[m]) snap_tap[m] = 0;
     staged_zone = '0;
     staged_valid = 1'b0;
     stale_flag = 1'b1;
@@ -127,6 +162,7 @@ class ous_ctl_model;
     apb_setup_in_reset = 1'b0;
     apb_reset_waits = 0;
     late.delete();
+    events.delete();
   endfunction
 
   // Zone table word as software sees it, from the shadow bank
@@ -160,6 +196,7 @@ class ous_ctl_model;
   function bit legal(bit [11:0] addr, bit write, bit [3:0] strb);
     if (addr[1:0] != 2'b00) return 1'b0;
     if (addr >= OUS_ZONE_BASE) return !write || (strb == 4'hF);
+    if (addr >= OUS_REG_LMS_TAP0 && addr < OUS_REG_LMS_TAP0 + 4 * OUS_LMS_TAP_WORDS) return !write;
     case (addr)
       OUS_REG_ID, OUS_REG_CONFIG, OUS_REG_ZONE_ACTIVE, OUS_REG_ZONE_VALID, OUS_REG_SEQ_STATUS,
       OUS_REG_SYNC_INDEX, OUS_REG_SYNC_TIME, OUS_REG_SECTOR_INFO, OUS_REG_SECTOR_COUNT,
@@ -167,7 +204,7 @@ class ous_ctl_model;
       return !write;
       OUS_REG_STATUS, OUS_REG_IRQ_EN, OUS_REG_ZONE_COMMIT, OUS_REG_ZONE_INVAL,
       OUS_REG_SYNC_PATTERN, OUS_REG_SYNC_CTRL, OUS_REG_SYNC_WINDOW, OUS_REG_TA_CTRL,
-      OUS_REG_DROPOUT_CTRL:
+      OUS_REG_DROPOUT_CTRL, OUS_REG_LMS_SNAP:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -198,8 +235,11 @@ class ous_ctl_model;
       is_known = shadow_known(zone, word);
       return mem[!active[zone]][zone][word];
     end
+    if (addr >= OUS_REG_LMS_TAP0 && addr < OUS_REG_LMS_TAP0 + 4 * OUS_LMS_TAP_WORDS)
+      return snap_word((addr - OUS_REG_LMS_TAP0) >> 2);
     case (addr)
       OUS_REG_ID: return OUS_ID_VALUE;
+      OUS_REG_LMS_SNAP: return {29'h0, snap_done, snap_pending && snap_at_end, snap_pending};
       OUS_REG_CONFIG: return READERS;
       OUS_REG_STATUS: return 32'(status);
       OUS_REG_IRQ_EN: return 32'(irq_en);
@@ -220,6 +260,20 @@ class ous_ctl_model;
     endcase
   endfunction
 
+  function bit [31:0] snap_word(int word);
+    bit [31:0] v;
+    v = '0;
+    v[9:0] = 10'(snap_tap[2*word]);
+    v[25:16] = 10'(snap_tap[2*word+1]);
+    return v;
+  endfunction
+
+  function void take_snapshot();
+    snap_tap = fse_taps_now;
+    snap_done = 1'b1;
+    snapshots++;
+  endfunction
+
   function bit [31:0] strobe_mask(bit [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
@@ -231,6 +285,8 @@ class ous_ctl_model;
   endfunction
 
   // Effect of a legal write, at the edge that completes it
+  bit pending_taken;
+
   function void apply_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
     int zone;
     int word;
@@ -262,8 +318,48 @@ class ous_ctl_model;
       OUS_REG_SYNC_WINDOW: sync_window = merge(sync_window, data, strb, 32'hFFFF_FFFF);
       OUS_REG_TA_CTRL: ta_ctrl = merge(ta_ctrl, data, strb, 32'h00FF_03FF);
       OUS_REG_DROPOUT_CTRL: dropout_ctrl = merge(dropout_ctrl, data, strb, 32'h00FF_3FFF);
+      OUS_REG_LMS_SNAP:
+      if (strb[0]) begin
+        snap_pending = data[OUS_SNAP_TAKE] && data[OUS_SNAP_AT_END];
+        snap_at_end = data[OUS_SNAP_AT_END];
+        if (data[OUS_SNAP_TAKE] && !data[OUS_SNAP_AT_END]) take_snapshot();
+        else if (data[OUS_SNAP_TAKE] && !pending_taken) snap_done = 1'b0;
+      end
       default: ;
     endcase
+  endfunction
+
+  // An event whose register reads new `delay` cycles after this one
+  function void schedule(int delay, int kind, longint value, longint extra = 0);
+    event_t e;
+    e.cycle = now + delay;
+    e.kind = kind;
+    e.value = value;
+    e.extra = extra;
+    events.push_back(e);
+  endfunction
+
+  // Events due in this cycle take effect before its reads
+  function void apply_events();
+    event_t keep[$];
+    foreach (events[i]) begin
+      if (events[i].cycle > now) begin
+        keep.push_back(events[i]);
+        continue;
+      end
+      case (events[i].kind)
+        EV_STATUS: status[events[i].value] = 1'b1;
+        EV_SECTOR_COUNT: sector_count++;
+        EV_SECTOR_INFO: sector_info = 22'(events[i].value);
+        EV_SYNC: begin
+          sync_index = 16'(events[i].value);
+          sync_time  = 22'(events[i].extra);
+        end
+        EV_NCO_STEP: nco_step = 24'(events[i].value);
+        default: ;
+      endcase
+    end
+    events = keep;
   endfunction
 
   // Values of the volatile registers in the current cycle
@@ -301,27 +397,42 @@ class ous_ctl_model;
       else if (hist[slot][c.index] == c.got) found = 1'b1;
     end
     if (c.index == V_STATUS) found = (matched == 32'hFFFF_FFFF);
+    if (found && c.index != V_IRQ) count_edge(c);
     if (found) return;
     if (c.index == V_IRQ)
       ous_report::error(
           "irq", $sformatf(
-          "irq %0d in cycle %0d, model %0d within %0d cycles", c.got, c.cycle, expect_now, WINDOW));
+          "irq %0d in cycle %0d, model %0d", c.got, c.cycle, expect_now));
     else
       ous_report::error("apb", $sformatf(
-                        "read 0x%03h in cycle %0d: got 0x%08h, model 0x%08h (window %0d cycles)",
+                        "read 0x%03h in cycle %0d: got 0x%08h, model 0x%08h",
                         c.addr,
                         c.cycle,
                         c.got,
-                        expect_now,
-                        WINDOW
+                        expect_now
                         ));
   endfunction
 
+  // Reads one cycle before and in the first cycle of a change tell the
+  // exact update cycle apart from its neighbours
+  function void count_edge(const ref late_check_t c);
+    int here;
+    int prior;
+    int next_slot;
+    here = int'(c.cycle % HIST);
+    prior = int'((c.cycle + HIST - 1) % HIST);
+    next_slot = int'((c.cycle + 1) % HIST);
+    if (hist_cycle[prior] == c.cycle - 1 && hist[prior][c.index] != hist[here][c.index])
+      first_reads[c.index]++;
+    if (hist_cycle[next_slot] == c.cycle + 1 && hist[next_slot][c.index] != hist[here][c.index])
+      last_reads[c.index]++;
+  endfunction
+
   function void settle_due(bit flush);
-    while (late.size() > 0 && (flush || late[0].cycle + WINDOW < now)) begin
+    while (late.size() > 0 && (flush || late[0].cycle + WINDOW + 1 < now)) begin
       late_check_t c;
       c = late.pop_front();
-      if (flush && c.cycle + WINDOW >= now) continue;
+      if (flush && c.cycle + WINDOW + 1 >= now) continue;
       settle(c);
     end
   endfunction
@@ -433,6 +544,7 @@ class ous_ctl_model;
 
     gate = (s.rd_gate === 1'b1);
     zone_sel = s.zone_sel;
+    apply_events();
     record(zone_sel);
     snapshot();
 
@@ -511,6 +623,12 @@ class ous_ctl_model;
       copies_done++;
     end else if (copying) copy_count++;
 
+    // A pending snapshot is taken first, then a write replaces the request
+    pending_taken = snap_pending && fse_end_now;
+    if (pending_taken) begin
+      take_snapshot();
+      snap_pending = 1'b0;
+    end
     if (write_due) apply_write(write_addr, write_data, write_strb);
     if (zone_err_event) status[OUS_ST_ZONE_ERR] = 1'b1;
     if (copy_done_event) status[OUS_ST_COPY_DONE] = 1'b1;

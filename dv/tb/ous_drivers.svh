@@ -28,9 +28,12 @@ class ous_adc_driver;
 
   function bit [47:0] next();
     bit [47:0] b;
+    vif.chan_sample = -1;
     if (queue.size() > 0) b = queue.pop_front();
-    else if (use_channel) b = channel.next_beat();
-    else b = idle_beat();
+    else if (use_channel) begin
+      vif.chan_sample = channel.sample_count();
+      b = channel.next_beat();
+    end else b = idle_beat();
     beats++;
     return b;
   endfunction

@@ -12,6 +12,16 @@ class ous_env;
   ous_scoreboard sb;
   ous_regs regs;
   int drain_limit;
+  int readback_rises[$];
+
+  // Equalizer delay of each readback zone, for placing bit 0 on the NCO
+  real zone_delay[int];
+  bit place_on_nco;
+  int placed_sectors;
+
+  // Replays a sector exactly when set, and the baud of bit 0 once placed
+  longint unsigned sector_seed;
+  int bit0_baud;
 
   function new(virtual ous_sys_if sys_vif, virtual ous_adc_if adc_vif, virtual ous_gate_if gate_vif,
                virtual ous_apb_if apb_vif, virtual ous_axis_if axis_vif, longint unsigned seed);
@@ -25,6 +35,10 @@ class ous_env;
     sb = new(sys_vif, adc_vif, gate_vif, apb_vif, axis_vif);
     regs = new(apb);
     drain_limit = 20000;
+    place_on_nco = 1'b1;
+    placed_sectors = 0;
+    sector_seed = 0;
+    bit0_baud = -1;
   endfunction
 
   task start();
@@ -153,22 +167,64 @@ class ous_env;
     gate_vif.rd_gate = 1'b0;
   endtask
 
-  // One Lorentzian sector from the channel, gate around it
+  // One Lorentzian sector from the channel, gate around it. As in the target
+  // harness, bit 0 is placed so that its ideal instant (cell boundary plus
+  // the zone's equalizer delay) falls on an NCO instant, which stands in for
+  // the zero-phase start. This needs the NCO on idle channel beats; when it
+  // is not, the sector starts at a random fraction of a sample.
   task channel_sector(int extra_beats = 4);
-    longint first;
     int beats;
     real span;
-    adc.use_channel = 1'b1;
+    real grid_first;
+    real grid_step;
+    real zone_step;
+    real start_instant;
+    real first_instant;
+    longint grid_beat;
+    longint grid_sample;
+    bit grid_ok;
+    int zone;
+    if (!adc.use_channel) begin
+      adc.use_channel = 1'b1;
+      cycles(OUS_LAT_NCO + 4);
+    end
     @(negedge sys_vif.clk);
-    first = channel.sample_count() + 3 * OUS_LANES;
-    channel.start_sector(first);
-    span  = real'(channel.num_bits()) * channel.samples_per_bit();
-    beats = $rtoi(span / OUS_LANES) + extra_beats;
-    @(negedge sys_vif.clk);
+    zone = gate_vif.zone_sel;
+    grid_ok = place_on_nco && zone_delay.exists(zone) && sb.nco_grid(grid_beat, grid_first, grid_step);
+    grid_sample = grid_ok ? sb.chan_first[grid_beat%64] : -1;
     gate_vif.rd_gate = 1'b1;
-    repeat (beats) @(negedge sys_vif.clk);
+    @(negedge sys_vif.clk);
+    readback_rises.push_back(sb.ctl.rises);
+
+    // The start beat must continue the grid's run of channel beats
+    if (grid_ok && sb.start_chan_sample != grid_sample + 8 * (sb.start_beat - grid_beat)) grid_ok = 1'b0;
+    if (sector_seed != 0) begin
+      channel.reseed(sector_seed);
+      channel.settle();
+    end
+    bit0_baud = -1;
+    if (grid_ok) begin
+      start_instant = grid_first + grid_step * $ceil((real'(sb.start_chan_sample) - grid_first) / grid_step);
+      zone_step = real'(sb.ctl.staging[OUS_ZW_STEP][23:0]) / 4194304.0;
+      first_instant = start_instant + zone_step *
+          $ceil((real'(sb.start_chan_sample) + 40.0 + zone_delay[zone] - start_instant) / zone_step);
+      channel.start_sector_at(first_instant - zone_delay[zone]);
+      bit0_baud = $rtoi((first_instant - start_instant) / zone_step + 0.5);
+      placed_sectors++;
+    end else channel.start_sector(sb.start_chan_sample + 40);
+    span  = real'(channel.num_bits()) * channel.samples_per_bit();
+    beats = $rtoi((span + 40.0 + 16.0) / OUS_LANES) + extra_beats;
+    repeat (beats - 1) @(negedge sys_vif.clk);
     gate_vif.rd_gate = 1'b0;
   endtask
+
+  // Readback sectors of the channel whose sync mark the model found
+  function int readback_found();
+    int found;
+    found = 0;
+    foreach (readback_rises[k]) if (sb.found_sector.exists(readback_rises[k])) found++;
+    return found;
+  endfunction
 
   function void finish_checks(bit check_count);
     sb.final_check(check_count);

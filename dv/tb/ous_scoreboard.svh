@@ -1,6 +1,13 @@
 // Port monitor and scoreboard
 
 class ous_scoreboard;
+  // Cycles from a model event to the first read that returns it: the
+  // specified read-new cycle less the cycle in which the model makes the event
+  localparam int LAT_SYNC = 36 - (OUS_LAT_NCO + OUS_LAT_ITP + OUS_LAT_TL);
+  localparam int LAT_HOLD = 4 - OUS_LAT_CTL;
+  localparam int LAT_STEP = 29 - OUS_LAT_NCO;
+  localparam int LAT_PCK = 2;
+
   virtual ous_sys_if sys_vif;
   virtual ous_adc_if adc_vif;
   virtual ous_gate_if gate_vif;
@@ -18,9 +25,6 @@ class ous_scoreboard;
   bit in_reset;
   longint cycle;
 
-  // Reset tests also count an unknown output in reset as not low
-  bit strict_reset;
-
   // Stream bookkeeping
   bit prev_stalled;
   ous_cycle_t prev;
@@ -37,6 +41,16 @@ class ous_scoreboard;
   int hold_events;
   int sat_events;
   int slot_histogram[8];
+
+  // Model sectors numbered as the sequencer counts rises, and those whose
+  // mark was found
+  int bus_sector;
+  bit found_sector[int];
+
+  // Channel sample of lane 0 of each model beat, and of the last start beat
+  longint chan_first[64];
+  longint start_chan_sample;
+  longint start_beat;
   longint last_flag_cycle;
 
   // Latest bus, for tests that look at the datapath side
@@ -91,7 +105,6 @@ class ous_scoreboard;
     in_reset = 1'b1;
     cycle = 0;
     prev_stalled = 1'b0;
-    strict_reset = 1'b0;
     transfers = 0;
     tlast_seen = 0;
     tlast_since_reset = 0;
@@ -104,6 +117,9 @@ class ous_scoreboard;
     sat_events = 0;
     foreach (slot_histogram[i]) slot_histogram[i] = 0;
     last_flag_cycle = 0;
+    bus_sector = 0;
+    start_chan_sample = -1;
+    foreach (chan_first[i]) chan_first[i] = -1;
   endfunction
 
   function ous_cycle_t sample ();
@@ -214,26 +230,39 @@ class ous_scoreboard;
       cg_slots.sample();
       slot_histogram[b.cnt]++;
     end
+    if (dp.out_sf[OUS_SF_START]) bus_sector++;
+    // Each event reads new a fixed number of cycles after the beat's own
+    // cycle (interface specification, register timing): the sync verdict of
+    // beat b from b + 36, hold from b + 4, the step from b + 29
     if (dp.ev_found) begin
       found_events++;
-      ctl.set_status(OUS_ST_SYNC_FOUND);
-      ctl.sync_index = 16'(dp.ev_bidx);
-      ctl.sync_time  = 22'(dp.ev_time);
+      found_sector[bus_sector] = 1'b1;
+      ctl.schedule(LAT_SYNC, ctl.EV_STATUS, OUS_ST_SYNC_FOUND);
+      ctl.schedule(LAT_SYNC, ctl.EV_SYNC, dp.ev_bidx, dp.ev_time);
     end
     if (dp.ev_miss) begin
       miss_events++;
-      ctl.set_status(OUS_ST_SYNC_MISS);
+      ctl.schedule(LAT_SYNC, ctl.EV_STATUS, OUS_ST_SYNC_MISS);
     end
     if (dp.ev_hold) begin
       hold_events++;
-      ctl.set_status(OUS_ST_HOLD);
+      ctl.schedule(LAT_HOLD, ctl.EV_STATUS, OUS_ST_HOLD);
     end
     if (dp.ev_step_sat) begin
       sat_events++;
-      ctl.set_status(OUS_ST_STEP_SAT);
+      ctl.schedule(LAT_STEP, ctl.EV_STATUS, OUS_ST_STEP_SAT);
     end
-    ctl.nco_step = 24'(dp.step);
+    ctl.schedule(LAT_STEP, ctl.EV_NCO_STEP, dp.step);
     return b;
+  endfunction
+
+  // Taps the equalizer applies in this cycle, to the beat in its first
+  // stage, and whether that beat carries the end flag
+  function void fse_view();
+    ous_beat first_stage;
+    ctl.fse_taps_now = dp.fse.taps_used;
+    first_stage = dp.find_beat(dp.cycle_count - 1 - longint'(OUS_LAT_FE));
+    ctl.fse_end_now = (first_stage != null) && first_stage.sf[OUS_SF_END];
   endfunction
 
   function void active_cycle(const ref ous_cycle_t s);
@@ -243,6 +272,7 @@ class ous_scoreboard;
     int level_start;
     bit expect_valid;
 
+    fse_view();
     sf = ctl.step(s, zone_err_event, copy_done_event);
     if (sf[OUS_SF_START]) rises_since_reset++;
     if (sf != '0 || ctl.open) last_flag_cycle = cycle;
@@ -277,16 +307,22 @@ class ous_scoreboard;
     nco.beat(sf, ctl.cfg_stage[OUS_ZW_STEP][23:0]);
 
     // Datapath, then the packer one cycle later
+    chan_first[dp.cycle_count%64] = adc_vif.chan_sample;
+    if (sf[OUS_SF_START]) begin
+      start_chan_sample = adc_vif.chan_sample;
+      start_beat = dp.cycle_count;
+    end
     bus = datapath(s, sf);
     pck.step(bus, level_start);
+    // Packer events of the write cycle w read new from w + 2
     if (pck.ev_tlast) begin
-      ctl.set_status(OUS_ST_SECTOR_DONE);
-      ctl.sector_count++;
+      ctl.schedule(LAT_PCK, ctl.EV_STATUS, OUS_ST_SECTOR_DONE);
+      ctl.schedule(LAT_PCK, ctl.EV_SECTOR_COUNT, 0);
     end
-    if (pck.ev_overflow) ctl.set_status(OUS_ST_OVERFLOW);
-    if (pck.ev_close_lost) ctl.set_status(OUS_ST_CLOSE_LOST);
+    if (pck.ev_overflow) ctl.schedule(LAT_PCK, ctl.EV_STATUS, OUS_ST_OVERFLOW);
+    if (pck.ev_close_lost) ctl.schedule(LAT_PCK, ctl.EV_STATUS, OUS_ST_CLOSE_LOST);
     if (pck.ev_info) begin
-      ctl.sector_info = pck.info;
+      ctl.schedule(LAT_PCK, ctl.EV_SECTOR_INFO, pck.info);
       cov_bad = pck.info[OUS_SI_BAD];
       cov_zone_err = pck.info[OUS_SI_ZONE_ERR];
       cov_overflow = pck.info[OUS_SI_OVERFLOW];
@@ -299,11 +335,9 @@ class ous_scoreboard;
   function void reset_cycle(const ref ous_cycle_t s);
     bit check_outputs;
 
-    // Outputs are not checked before the first clock edge. A flop whose
-    // reset net starts low in a random initial state sees no reset edge, so
-    // the simulation only clears it on that clock edge.
-    check_outputs = (cycle > 1);
+    check_outputs = 1'b1;
     ctl.reset_cycle(s, check_outputs);
+    bus_sector = ctl.rises;
     pck.reset();
     dp.reset();
     nco.reset();
@@ -313,10 +347,10 @@ class ous_scoreboard;
     beat_in_sector = 0;
     if (!check_outputs) return;
     if (s.tvalid !== 1'b0) ous_report::error("axis", $sformatf("TVALID %b in reset", s.tvalid));
-    if (strict_reset ? s.tlast !== 1'b0 : s.tlast === 1'b1)
-      ous_report::error("axis", $sformatf("TLAST %b in reset", s.tlast));
-    if (strict_reset && $isunknown(s.irq)) ous_report::error("irq", "irq unknown in reset");
-    if (strict_reset && $isunknown(s.pready)) ous_report::error("apb", "PREADY unknown in reset");
+    if (s.tlast !== 1'b0) ous_report::error("axis", $sformatf("TLAST %b in reset", s.tlast));
+    if (s.pslverr !== 1'b0) ous_report::error("apb", $sformatf("PSLVERR %b in reset", s.pslverr));
+    if ($isunknown(s.irq)) ous_report::error("irq", "irq unknown in reset");
+    if ($isunknown(s.pready)) ous_report::error("apb", "PREADY unknown in reset");
   endfunction
 
   task run();
@@ -344,6 +378,21 @@ class ous_scoreboard;
       prev_stalled = !in_reset && (s.tvalid === 1'b1) && (s.tready !== 1'b1);
     end
   endtask
+
+  // First instant of the next NCO beat, in channel samples, and the step in
+  // use, while the NCO runs on idle beats. Returns 0 when that beat was not
+  // a channel beat or a sector is still in the NCO's pipeline.
+  function bit nco_grid(output longint beat, output real first, output real step);
+    beat = dp.nco_beat + 1;
+    first = 0.0;
+    step = 0.0;
+    if (ctl.open || cycle <= last_flag_cycle + OUS_LAT_NCO + 2) return 1'b0;
+    if (beat < 0 || beat < dp.cycle_count - 63) return 1'b0;
+    if (chan_first[beat%64] < 0) return 1'b0;
+    first = real'(chan_first[beat%64]) + real'(dp.itp.phase) / 4194304.0;
+    step = real'(dp.itp.step) / 4194304.0;
+    return 1'b1;
+  endfunction
 
   // True when nothing is in flight: no open sector, datapath drained, FIFO empty
   function bit idle();

@@ -12,6 +12,7 @@ package ous_tb_pkg;
   `include "ous_pck_model.svh"
   `include "ous_drivers.svh"
   `include "ous_scoreboard.svh"
+  `include "ous_eq_design.svh"
   `include "ous_zone_cfg.svh"
   `include "ous_env.svh"
   `include "ous_tests.svh"

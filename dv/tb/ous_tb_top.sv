@@ -40,13 +40,49 @@ module ous_tb_top;
   string test_name = "regs";
   int unsigned seed = 1;
 
-  // Reset asserted by an edge just after time 0, so asynchronous resets act
-  // before the first clock edge whatever the initial state
+  // Reset is released at time 0 and asserted by an edge after two clock
+  // edges. From a random register state the synchronized reset can start
+  // low, and then a fall of rst_n at time 0 makes no edge on it, so its
+  // flops would keep their random values until a clock edge. Two edges with
+  // rst_n high take the synchronizer high first, so the fall reaches every
+  // asynchronous reset as an edge.
+  // The bound checkers are off until then, as the state before the first
+  // reset is arbitrary.
+  localparam realtime RESET_FALL = 4.7;
   initial begin
+    $assertoff(0, dut);
     sys.rst_n = 1'b1;
-    #0.2;
+    #(RESET_FALL);
     sys.rst_n = 1'b0;
+    #0.1;
+    $asserton(0, dut);
   end
+
+  // Control outputs from the reset edge on, every 0.1 ns until rst_n rises,
+  // so that a flop that waits for a clock edge to reset is caught
+  int reset_edges = 0;
+  int reset_samples = 0;
+  initial begin
+    @(negedge sys.rst_n);
+    reset_edges++;
+    #0.1;
+    while (sys.rst_n !== 1'b1) begin
+      check_reset_outputs();
+      #0.1;
+    end
+  end
+
+  function automatic void check_reset_outputs();
+    string bad;
+    bad = "";
+    reset_samples++;
+    if (axis.tvalid !== 1'b0) bad = {bad, $sformatf(" TVALID %b", axis.tvalid)};
+    if (axis.tlast !== 1'b0) bad = {bad, $sformatf(" TLAST %b", axis.tlast)};
+    if (apb.pready !== 1'b0) bad = {bad, $sformatf(" PREADY %b", apb.pready)};
+    if (apb.pslverr !== 1'b0) bad = {bad, $sformatf(" PSLVERR %b", apb.pslverr)};
+    if (sys.irq !== 1'b0) bad = {bad, $sformatf(" irq %b", sys.irq)};
+    if (bad != "") ous_report::error("reset", $sformatf("at %0.1f ns in reset:%s", $realtime, bad));
+  endfunction
 
   // Cycle watchdog
   longint watchdog_cycles = 200000;
@@ -65,7 +101,6 @@ module ous_tb_top;
     void'($value$plusargs("SEED=%d", seed));
     env = new(sys, adc, gate, apb, axis, longint'(seed));
     tests = new(env);
-    env.sb.strict_reset = (test_name == "reset_mid" || test_name == "random_init");
     env.start();
     env.reset();
     tests.run(test_name, known);
@@ -76,9 +111,16 @@ module ous_tb_top;
     $display("STATS %s: %0d cycles, %0d transfers, %0d sectors, %0d APB transfers, %0d test checks",
              test_name, env.sb.cycle, env.sb.transfers, env.sb.tlast_seen,
              env.sb.ctl.apb_transfers, tests.checks);
+    if (reset_edges == 0 || reset_samples == 0)
+      ous_report::error("tb", "no falling reset edge at the start of the run");
+    $display("STATS %s: reset from %0d edge(s), outputs checked at %0d points before release",
+             test_name, reset_edges, reset_samples);
     $display("STATS %s: %0d marks, %0d misses, %0d hold beats, %0d step clamps, %0d zone errors",
              test_name, env.sb.found_events, env.sb.miss_events, env.sb.hold_events,
              env.sb.sat_events, env.sb.ctl.zone_errors);
+    if (env.readback_rises.size() > 0)
+      $display("MEASURE sync %s seed %0d: %0d of %0d readback sectors found the mark, %0d placed on the NCO",
+               test_name, seed, env.readback_found(), env.readback_rises.size(), env.placed_sectors);
     if (ous_report::errors == 0) begin
       $display("PASS %s seed %0d", test_name, seed);
       $finish;

@@ -92,6 +92,8 @@ class ous_tests;
     ous_zone_cfg cfg;
     cfg = new();
     cfg.readback(step, env.channel.pw50_centi, 16'(handoff));
+    env.zone_delay[zone] = ous_zone_cfg::design_for(
+        $rtoi(real'(step) / 4194.304 + 0.5), int'(env.channel.pw50_centi)).delay;
     if (kp0 >= 0) begin
       cfg.kp[0] = 5'(kp0);
       cfg.gear1 = 16'hFFFF;
@@ -464,6 +466,72 @@ class ous_tests;
     sync_sector(80, 500, 3, 40, 60, "sync disabled", 1'b0);
   endtask
 
+  // Register update cycles. Every register that changes on an internal
+  // event is read back to back through a sector with a mark, an asperity
+  // hold, a zone step load and a close, four times with the reads shifted
+  // by one cycle against the events, so that reads land on both sides of
+  // each update. The control
+  // model compares each read with the value of its own cycle.
+  task t_status_timing();
+    bit [11:0] regs[7];
+    bit bits[$];
+    bit [47:0] b;
+    bit [31:0] v;
+    int beats;
+    bit done;
+    regs = '{
+        OUS_REG_STATUS,
+        OUS_REG_SECTOR_COUNT,
+        OUS_REG_SECTOR_INFO,
+        OUS_REG_SYNC_INDEX,
+        OUS_REG_SYNC_TIME,
+        OUS_REG_NCO_STEP,
+        OUS_REG_SEQ_STATUS
+    };
+    // The second zone's step differs by 2^-14 sample, so NCO_STEP changes
+    // at every start beat while the NRZ bits still decode
+    transparent_zone(0, STEP_200);
+    transparent_zone(1, STEP_200 + 24'h100);
+    env.regs.set_sync(MARK, 1'b1, 2, 48, 32);
+    env.regs.write(OUS_REG_TA_CTRL, {8'h0, 8'd2, 6'h0, 10'd300});
+    env.regs.write(OUS_REG_IRQ_EN, 32'h3FF);
+    foreach (regs[r]) begin
+      for (int parity = 0; parity < 4; parity++) begin
+        env.select_zone(parity % 2);
+        env.regs.clear_status();
+        // The mark and the end move two beats a pass and the reads one cycle
+        mark_bits(120 + 8 * parity, 56 + 8 * parity, 2, 48, 32, bits);
+        env.queue_nrz(bits, STEP_200, 20, 3, 2, beats);
+        for (int m = 22; m < 24; m++) begin
+          for (int i = 0; i < OUS_LANES; i++) b[6*i+:6] = 6'd31;
+          env.adc.queue[3+m] = b;
+        end
+        done = 1'b0;
+        fork
+          begin
+            env.gate_after(3, beats);
+            env.cycles(50);
+            done = 1'b1;
+          end
+          begin
+            env.cycles(parity);
+            while (!done) env.regs.read(regs[r], v);
+          end
+        join
+        env.drain();
+        report_only();
+      end
+    end
+    foreach (regs[r]) begin
+      int index;
+      index = env.sb.ctl.volatile_index(regs[r]);
+      $display("MEASURE status timing: 0x%03h read %0d times in the cycle before an update, %0d in its first cycle",
+               regs[r], env.sb.ctl.last_reads[index], env.sb.ctl.first_reads[index]);
+      expect_true(env.sb.ctl.last_reads[index] > 0 && env.sb.ctl.first_reads[index] > 0,
+                  $sformatf("0x%03h not read on both sides of an update", regs[r]));
+    end
+  endtask
+
   // ---------------------------------------------------------------------
   // Normal readback sectors in acquisition bypass
 
@@ -473,9 +541,10 @@ class ous_tests;
     env.channel.osr_milli = osr_milli;
     env.channel.data_bits = 320;
     env.channel.freq_ppm  = 300;
+    env.channel.preamble_bits = 256;
     readback_zone(1, step_of(osr_milli), 24);
     env.select_zone(1);
-    env.regs.set_sync(env.channel.sync_pattern, 1'b1, 5, 100, 200);
+    env.regs.set_sync(env.channel.sync_pattern, 1'b1, 6, 200, 200);
     env.regs.write(OUS_REG_IRQ_EN, 32'h3FF);
     env.sink.set_random(85);
     for (int s = 0; s < count; s++) begin
@@ -485,6 +554,8 @@ class ous_tests;
       expect_equal(status[OUS_ST_SECTOR_DONE], 1, "SECTOR_DONE after a sector");
     end
     expect_equal(env.sb.rx.size(), count, "sectors received");
+    expect_true(3 * env.readback_found() >= 2 * count,
+                $sformatf("%0d of %0d readback sectors found the mark", env.readback_found(), count));
   endtask
 
   // Zone switches between the extreme steps, loop open, NRZ input
@@ -1081,6 +1152,46 @@ class ous_tests;
     expect_equal(env.sb.rx.size(), 301 - env.sb.pck.close_lost, "TLAST beats with lost closes");
   endtask
 
+  // A long sector that starts behind pending closes and outlives them. Its
+  // first beats are dropped behind the closes, so every later beat must be
+  // dropped too and the sector closes empty and bad.
+  task t_close_hole();
+    bit [31:0] info;
+    bit [31:0] status;
+    int n;
+    int dropped_before;
+    transparent_zone(0, STEP_125);
+    n = env.sb.rx.size();
+    dropped_before = env.sb.pck.dropped_behind_close;
+    env.sink.hold_low = 1'b1;
+    queue_random(700, 0);
+    env.gate.pulse(90);
+    env.cycles(6);
+    repeat (30) begin
+      env.gate.pulse(1);
+      env.cycles(1);
+    end
+    fork
+      env.gate.pulse(300);
+      begin
+        env.cycles(40);
+        env.sink.hold_low = 1'b0;
+        env.sink.set_random(100);
+      end
+    join
+    env.drain();
+    sector_report(info, status);
+    expect_equal(env.sb.rx.size() - n, 32, "TLAST beats");
+    expect_true(env.sb.pck.dropped_behind_close > dropped_before,
+                "no beat was dropped behind a pending close");
+    expect_true(env.sb.pck.due_after_pending > 0,
+                "the long sector never had a beat due after the pending closes cleared");
+    if (env.sb.rx.size() == n + 32)
+      expect_true(env.sb.rx[n+31].bad && env.sb.rx[n+31].count() == 0,
+                  $sformatf("long sector: bad %0d with %0d samples, expected bad and empty",
+                            env.sb.rx[n+31].bad, env.sb.rx[n+31].count()));
+  endtask
+
   // ---------------------------------------------------------------------
   // Reset alone in mid-traffic, then an access and a gate in the first cycle
 
@@ -1302,6 +1413,7 @@ class ous_tests;
     bit [31:0] info;
     bit [31:0] status;
     int osr[4];
+    int zone_pw50[4];
     int current_zone;
     plan = new();
     osr = '{1250, 2000, 2670, 3330};
@@ -1311,14 +1423,17 @@ class ous_tests;
     env.regs.write(OUS_REG_DROPOUT_CTRL, 32'h0003_012C);
     for (int z = 0; z < 4; z++) begin
       env.channel.osr_milli = osr[z];
+      env.channel.pw50_centi = $urandom_range(160, 260);
+      zone_pw50[z] = env.channel.pw50_centi;
       readback_zone(z, step_of(osr[z]), $urandom_range(8, 64));
     end
-    env.regs.set_sync(env.channel.sync_pattern, 1'b1, 5, 90, 240);
+    env.regs.set_sync(env.channel.sync_pattern, 1'b1, 6, 90, 240);
     current_zone = -1;
     for (int s = 0; s < 8; s++) begin
       if (!plan.randomize()) ous_report::error(name, "sector plan randomize failed");
       if (!env.channel.randomize()) ous_report::error(name, "channel randomize failed");
       env.channel.osr_milli = osr[plan.zone];
+      env.channel.pw50_centi = zone_pw50[plan.zone];
       env.channel.freq_ppm  = env.channel.freq_ppm / 10;
       env.sink.set_random(plan.ready_pct, plan.stall_pct, 5, 90);
       if (plan.zone != current_zone) begin
@@ -1346,6 +1461,8 @@ class ous_tests;
     expect_true(env.sb.rx.size() == 8, "eight sectors received");
   endtask
 
+  `include "ous_tests_lms.svh"
+
   // ---------------------------------------------------------------------
 
   task run(string test_name, output bit known);
@@ -1365,6 +1482,8 @@ class ous_tests;
       "backpressure": t_backpressure();
       "long_stall": t_long_stall();
       "close_lost": t_close_lost();
+      "close_hole": t_close_hole();
+      "status_timing": t_status_timing();
       "reset_mid": t_reset_mid();
       "random_init": t_random_init();
       "phase_clamp": t_phase_clamp();
@@ -1376,6 +1495,11 @@ class ous_tests;
       "step_sat": t_step_sat();
       "weak_sector": t_weak_sector();
       "gain_limits": t_gain_limits();
+      "lms_regs": t_lms_regs();
+      "lms_pw50": t_lms_pw50();
+      "lms_hold": t_lms_hold();
+      "lms_off": t_lms_off();
+      "lms_zone": t_lms_zone();
       default: known = 1'b0;
     endcase
   endtask

@@ -62,29 +62,40 @@ class ous_zone_cfg;
     bypass  = 1'b1;
   endfunction
 
-  // A zone for the Lorentzian channel, loop closed after handoff bauds
+  // A zone for the Lorentzian channel at the step's nominal rate, loop
+  // closed after handoff bauds. Taps, main tap, target and loop shifts come
+  // from the equalizer design for the channel's PW50, as in the target
+  // harness; the offset loop stays on for the channel's DC offset, and the
+  // gain stays at the 1.0 that the design assumes.
+  static ous_eq_design designs[int];
+
+  static function ous_eq_design design_for(int osr_milli, int pw50_centi);
+    int key;
+    key = osr_milli * 1000 + pw50_centi;
+    if (!designs.exists(key)) designs[key] = new(osr_milli, pw50_centi);
+    return designs[key];
+  endfunction
+
   function void readback(bit [23:0] s, int unsigned pw50_centi, bit [15:0] handoff_baud);
+    ous_eq_design d;
+    d = design_for($rtoi(real'(s) / 4194.304 + 0.5), int'(pw50_centi));
     transparent(s);
     dc_loop = 1'b1;
-    gain_loop = 1'b1;
-    gain_ref = 8'd40;
+    gain_loop = 1'b0;
+    gain_ref = 8'd38;
     dc_shift = 4'd6;
     gain_shift = 4'd10;
-    taps[0] = -10'sd24;
-    taps[1] = 10'sd256;
-    taps[2] = -10'sd24;
-    main_tap = 4'd1;
-    g0 = 10'sd24;
-    g1 = (pw50_centi > 210) ? 10'sd40 : 10'sd32;
-    g2 = 10'sd12;
-    kp[0] = 5'd9;
-    ki[0] = 5'd15;
-    kp[1] = 5'd10;
-    ki[1] = 5'd16;
-    kp[2] = 5'd11;
-    ki[2] = 5'd17;
-    gear1 = 16'd96;
-    gear2 = 16'd320;
+    foreach (taps[m]) taps[m] = 10'(d.tap_code[m]);
+    main_tap = 4'(d.main_tap);
+    g0 = 10'(d.target_code[0]);
+    g1 = 10'(d.target_code[1]);
+    g2 = 10'(d.target_code[2]);
+    for (int g = 0; g < OUS_GEARS; g++) begin
+      kp[g] = 5'(d.kp[g]);
+      ki[g] = 5'(d.ki[g]);
+    end
+    gear1 = 16'(ous_eq_design::GEAR1);
+    gear2 = 16'(ous_eq_design::GEAR2);
     handoff = handoff_baud;
   endfunction
 

@@ -41,6 +41,7 @@ class ous_dp_model;
   bit ev_miss;
   bit ev_hold;
   bit ev_step_sat;
+  bit ev_lms;
   bit [23:0] step;
 
   // Observability of the beat on the bus
@@ -155,9 +156,12 @@ class ous_dp_model;
     if (beat.is_capture()) fe.capture(stage, ta_ctrl, dropout_ctrl);
     ev_hold = fe.process(beat);
 
-    // Equalizer
+    // Equalizer: a start beat loads the taps, then the LMS update from the
+    // NCO beat OUS_LMS_DELAY earlier, then the FIR with the taps of the beat
     beat = beat_at(c - AtFse);
+    if (beat.index >= 0 && beat.sf[OUS_SF_START]) fse.start_seen(beat.index);
     if (beat.is_capture()) fse.capture(stage);
+    lms_update(c - AtFse - longint'(OUS_LMS_DELAY));
     fse.process(beat);
 
     // NCO and interpolators
@@ -222,6 +226,16 @@ class ous_dp_model;
     end
 
     cycle_count = c + 1;
+  endfunction
+
+  function void lms_update(longint u);
+    ous_beat source;
+    ous_beat fe[4];
+    ev_lms = 1'b0;
+    source = find_beat(u);
+    if (source == null) return;
+    for (int k = 0; k < 4; k++) fe[k] = beat_at(u - 2 + k);
+    ev_lms = fse.update(source, fe);
   endfunction
 
   // A sector started in acquisition mode, which this model leaves open loop

@@ -1,49 +1,129 @@
-// Equalizer: 16-tap FIR at the ADC rate
+// Equalizer: 16-tap FIR at the ADC rate with sign-sign LMS
 
 `ifndef OUS_FSE_MODEL_SVH
 `define OUS_FSE_MODEL_SVH
 
 class ous_fse_model;
-  int taps[OUS_FSE_TAPS];
+  // LMS accumulators, units of 2^-15; the taps are their top 10 bits
+  int acc[OUS_FSE_TAPS];
   bit [31:0] fse_ctrl;
+  int gear1;
+
+  // Taps that equalized the last beat processed
+  int taps_used[OUS_FSE_TAPS];
+
+  // Latest start beat (zone errors included) that reached the equalizer
+  longint last_start;
 
   // FE output history, index 0 the newest sample
   int history[OUS_FSE_TAPS-1];
 
+  // Counts
+  int updates;
+  int dropped_updates;
+  int hold_skips;
+
   function new();
     reset();
+    updates = 0;
+    dropped_updates = 0;
+    hold_skips = 0;
   endfunction
 
   function void reset();
-    for (int m = 0; m < OUS_FSE_TAPS; m++) taps[m] = 0;
+    for (int m = 0; m < OUS_FSE_TAPS; m++) begin
+      acc[m] = 0;
+      taps_used[m] = 0;
+    end
     for (int m = 0; m < OUS_FSE_TAPS - 1; m++) history[m] = 0;
     fse_ctrl = '0;
+    gear1 = 0;
+    last_start = -(longint'(1) << 40);
+  endfunction
+
+  function int tap(int m);
+    return acc[m] >>> OUS_LMS_FRAC_W;
   endfunction
 
   function void capture(bit [31:0] stage[OUS_ZONE_WORDS]);
     bit [31:0] word;
     for (int i = 0; i < OUS_FSE_TAPS / 2; i++) begin
       word = stage[OUS_ZW_FSE_TAP0+i];
-      taps[2*i] = int'(ous_sext(longint'(word[9:0]), OUS_TAP_W));
-      taps[2*i+1] = int'(ous_sext(longint'(word[25:16]), OUS_TAP_W));
+      acc[2*i] = int'(ous_sext(longint'(word[9:0]), OUS_TAP_W)) <<< OUS_LMS_FRAC_W;
+      acc[2*i+1] = int'(ous_sext(longint'(word[25:16]), OUS_TAP_W)) <<< OUS_LMS_FRAC_W;
     end
     fse_ctrl = stage[OUS_ZW_FSE_CTRL];
+    gear1 = int'(ous_field(stage[OUS_ZW_GEAR], OUS_ZF_GEAR1_LSB, OUS_BIDX_W));
+  endfunction
+
+  // A start beat, with or without zone error, reaching the equalizer
+  function void start_seen(longint beat_index);
+    last_start = beat_index;
+  endfunction
+
+  // Update from NCO beat u, made before the equalizer takes beat u + 32.
+  // fe holds FE beats u - 2 to u + 1.
+  function bit update(ous_beat u, ous_beat fe[4]);
+    int lane;
+    int mu;
+    int main;
+    int shift;
+    int error_sign;
+    int n;
+    int v0;
+    int v1;
+    int regressor;
+    longint next;
+
+    if (!fse_ctrl[OUS_ZF_LMS_EN]) return 1'b0;
+    if (!u.track || u.slot_cnt == 0 || u.bidx < gear1) return 1'b0;
+    if (u.hold) begin
+      hold_skips++;
+      return 1'b0;
+    end
+    if (last_start > u.index) begin
+      dropped_updates++;
+      return 1'b0;
+    end
+
+    lane = u.slot_lane[0];
+    mu = u.slot_mu[0];
+    error_sign = (u.slot_z[0] - u.slot_ideal[0] >= 0) ? 1 : -1;
+    main = int'(ous_field(fse_ctrl, OUS_ZF_MAIN_LSB, OUS_ZF_MAIN_W));
+    shift = int'(ous_field(fse_ctrl, OUS_ZF_LMS_MU_LSB, OUS_ZF_LMS_MU_W));
+
+    // Sample n of FE beat u - 2 is index 16 + lane of the window
+    n = 2 * OUS_LANES + lane;
+    for (int m = 0; m < OUS_FSE_TAPS; m++) begin
+      if (m == main) continue;
+      v0 = fe[(n-m)/OUS_LANES].fe_v[(n-m)%OUS_LANES];
+      v1 = fe[(n-m+1)/OUS_LANES].fe_v[(n-m+1)%OUS_LANES];
+      regressor = 64 * v0 + mu * (v1 - v0);
+      next = longint'(acc[m]) - longint'(error_sign * ((regressor >= 0) ? 1 : -1)) * (longint'(1) << shift);
+      acc[m] = int'(ous_sat(next, OUS_LMS_ACC_W));
+    end
+    updates++;
+    return 1'b1;
   endfunction
 
   function void process(ous_beat beat);
     int line[OUS_FSE_TAPS-1+OUS_LANES];
-    longint acc;
+    int taps[OUS_FSE_TAPS];
+    longint sum;
+
+    for (int m = 0; m < OUS_FSE_TAPS; m++) taps[m] = tap(m);
+    taps_used = taps;
 
     // Oldest sample first
     for (int m = 0; m < OUS_FSE_TAPS - 1; m++) line[m] = history[OUS_FSE_TAPS-2-m];
     for (int i = 0; i < OUS_LANES; i++) line[OUS_FSE_TAPS-1+i] = beat.fe_v[i];
 
     for (int i = 0; i < OUS_LANES; i++) begin
-      acc = 0;
+      sum = 0;
       for (int m = 0; m < OUS_FSE_TAPS; m++) begin
-        acc += longint'(taps[m]) * longint'(line[OUS_FSE_TAPS-1+i-m]);
+        sum += longint'(taps[m]) * longint'(line[OUS_FSE_TAPS-1+i-m]);
       end
-      beat.fse_y[i] = int'(ous_sat(ous_round(acc, OUS_FSE_SHIFT), OUS_FSE_W));
+      beat.fse_y[i] = int'(ous_sat(ous_round(sum, OUS_FSE_SHIFT), OUS_FSE_W));
     end
 
     for (int m = 0; m < OUS_FSE_TAPS - 1; m++) history[m] = line[OUS_FSE_TAPS-1+OUS_LANES-1-m];

@@ -13,7 +13,11 @@ TGT_WL_SECTORS ?= 18
 TGT_BENCH := dv/tb/targets/targets.f
 TGT_CHANNEL := dv/tb/targets/chan.f
 
-.PHONY: targets targets-full targets-model targets-selftest targets-replay study-ppm study-wordlength
+# Step shift of the LMS runs of the target set
+TGT_LMS_SHIFT ?= 3
+
+.PHONY: targets targets-full targets-model targets-selftest targets-replay study-ppm study-wordlength \
+	targets-lms
 
 # $(call tgt_bench,RUNDIR): run the target bench on RUNDIR/sectors*.txt,
 # one simulator per list file, all in parallel
@@ -35,6 +39,17 @@ targets:
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/reduced/dump \
 	  --designs $(TGT_DIR)/reduced/designs.json --expect $(TGT_SECTORS) --jobs $(TGT_JOBS) \
 	  --compare --summary $(TGT_DIR)/reduced/summary.json | tee $(TGT_DIR)/reduced/report.txt
+
+# The reduced set again with LMS on in every zone, against the same float model
+targets-lms:
+	@rm -rf $(TGT_DIR)/reduced_lms && mkdir -p $(TGT_DIR)/reduced_lms/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) \
+	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --lms $(TGT_LMS_SHIFT) --list $(TGT_DIR)/reduced_lms/sectors.txt \
+	  --designs $(TGT_DIR)/reduced_lms/designs.json
+	$(call tgt_bench,$(TGT_DIR)/reduced_lms)
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/reduced_lms/dump \
+	  --designs $(TGT_DIR)/reduced_lms/designs.json --expect $(TGT_SECTORS) --jobs $(TGT_JOBS) \
+	  --compare --summary $(TGT_DIR)/reduced_lms/summary.json | tee $(TGT_DIR)/reduced_lms/report.txt
 
 targets-full:
 	@rm -rf $(TGT_DIR)/full && mkdir -p $(TGT_DIR)/full/dump
