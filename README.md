@@ -25,7 +25,10 @@ of the mark in 1/64-sample steps.
 - Front end with DC-offset and gain loops, a thermal-asperity detector and
   a dropout detector on the magnitude before the gain. Either one raises
   hold, and the loops coast while it is raised.
-- 16-tap, 8-lane fractionally spaced FIR at the ADC rate, taps per zone.
+- 16-tap, 8-lane fractionally spaced FIR at the ADC rate, taps per zone,
+  adapted by sign-sign LMS from one baud a beat with a regressor
+  interpolated at that baud's phase. The taps in use can be read as a
+  snapshot.
 - NCO with a 24-bit step and a 25-bit phase, and 8 cubic Farrow
   interpolators with a 6-bit fractional phase, 0 to 7 bauds a cycle.
 - Look-ahead DFE slicer on a programmable 3-tap target, Mueller-Muller
@@ -39,7 +42,7 @@ of the mark in 1/64-sample steps.
   zone-error sector for a stale or loading zone, and an interrupt.
 
 Not built yet: the acquisition unit (zones run in acquisition-bypass mode,
-where the loop closes at a programmed baud), sign-sign LMS, and the
+where the loop closes at a programmed baud) and the
 dual-reader variant `ous_2r` with its joint equalizer. Their zone fields and
 the rules that other units depend on are already in the specification.
 
@@ -61,11 +64,17 @@ the rules that other units depend on are already in the specification.
 `make ci` is the test command. It runs lint, the synthesis read-through,
 the unit and top-level tests, the packer proof, the reduced target set and
 the mutants, and ends with one `N passed, N failed` line. `.ci/run`
-installs the Python packages of `dv/model/requirements.txt` and calls it.
+takes each open tool from PATH or installs it from Debian's packages or
+PyPI, installs the Python packages of `dv/model/requirements.txt` when they
+are missing, checks the team's tools with `tools/check.sh`, and calls it.
+It stops before the checks only when something it needs cannot be
+installed (slang, SymbiYosys and the Yosys slang front end have no package
+in the registries CI reaches).
 Single targets: `make lint`, `make elab`, `make test-top`, `make test-itp`,
 `make test-pck`, `make test-model`, `make formal-pck`, `make targets`,
-`make mutants`, `make synth` (outside CI), `make targets-full` (2,000
-sectors, outside CI).
+`make mutants`, `make synth` (outside CI), `make synth-unit UNIT=ous_fse`
+(one unit alone, outside CI), `make targets-full` (2,000 sectors, outside
+CI).
 
 ## Measured results
 
