@@ -57,6 +57,7 @@ event                                cycle       localparam
 sector flags of beat b registered    b + 1       OUS_LAT_CTL
 front-end output of beat b           b + 3       OUS_LAT_FE
 equalizer output of beat b           b + 7       OUS_LAT_FSE
+acquisition decision for NCO beat b  b + 26      OUS_LAT_ACQ (19)
 look-ahead delay output of beat b    b + 27      OUS_LAD_DEPTH (20)
 NCO computes the instants of beat b  b + 27      OUS_LAT_NCO
 interpolated slots of beat b         b + 31      OUS_LAT_ITP (4)
@@ -203,7 +204,7 @@ Step update at the end of beat ``t``, first match wins:
 1. start beat: ``S`` = the clamped ``STEP``, also under hold. A clamp raises
    the STEP_SAT status bit;
 2. hold flag of beat ``t`` set: ``S`` unchanged;
-3. hand-off from acquisition: ``S`` = the acquisition estimate;
+3. hand-off beat of acquisition: ``S`` = the estimate ``S_a``;
 4. active beat: ``S = S + dS``, clamped to [OUS_STEP_MIN, OUS_STEP_MAX]. A
    clamp raises the STEP_SAT status bit;
 5. otherwise ``S`` is unchanged.
@@ -227,8 +228,9 @@ running. The sample index of lane 0 of the start beat is 0 and advances by
 The loop is open at the start of a sector. In acquisition-bypass mode
 (BYPASS in zone word ACQ_MODE) it closes, with no phase jump, on the first
 active beat whose first baud index is at least HANDOFF; that beat and every
-later one in the sector are marked tracking. Acquisition mode is specified
-with the acquisition unit.
+later one in the sector are marked tracking. Otherwise the acquisition unit
+closes it after the hand-off beat or a failure beat, as given under
+Acquisition.
 
 A loop result for beat ``t`` reaches the NCO at beat ``t + 9`` with the epoch
 and the tracking flag of beat ``t``. It is applied only if beat ``t`` was
@@ -310,29 +312,326 @@ miss marks the sector bad. With sync disabled there is no mark and no miss,
 and a zone-error sector has no verdict. The window compares use the 16-bit
 baud index.
 
-Acquisition rules (ous_acq)
----------------------------
+Acquisition (ous_acq)
+---------------------
 
-The acquisition unit is not built yet. Its bit-exact formats will be added
-here with its RTL. The rules below are already fixed, because the other
-units and the tests depend on them.
+Acquisition works feed-forward on the equalizer output, ahead of the
+look-ahead delay. It demodulates the 2T preamble into block phasors,
+measures the frequency error from lag products of the phasors and the phase
+from their sum, and hands both to the NCO as a new step and a phase jump on
+one beat, the hand-off beat. The rules below are exact. A zone runs them
+unless BYPASS is set in ACQ_MODE, in which case the unit does nothing and
+the loop closes at HANDOFF as described above.
 
-- During acquisition the loop is open and the NCO runs at the zone step, so
-  baud ``k`` of the sector lies at ``P_s + k * STEP`` samples from lane 0 of
-  the start beat, where ``P_s`` is the NCO phase on that beat.
-- Block phasors are numbered by their position in the window, also through
-  a gap. A block that overlaps hold is discarded. The lag pairing uses every
-  two valid blocks ``L`` apart, so valid blocks on either side of a gap still
-  pair up, and the window is extended by whole blocks until the number of
-  pairs that a window without gaps would give is reached, or the deadline
-  passes.
-- The phase is projected to the hand-off baud from the mean position of the
-  blocks that were accepted, not from the nominal window centre.
-- Hold wins at hand-off. The hand-off waits for the first beat without hold,
-  and the jump is projected to that baud.
-- The deadline, a small magnitude of ``D``, or a sector end before hand-off is an
-  acquisition failure: ACQ_FAIL, the sector is bad, no jump is made, and
-  tracking starts from the zone step.
+The loop is open until the hand-off, so the NCO runs at the clamped zone
+step ``S_z = clamp(STEP, OUS_STEP_MIN, OUS_STEP_MAX)`` with ``A = C = 0``.
+Baud ``k`` of the sector then lies at ``P_s + k * S_z`` (units of 2^-22
+sample) from lane 0 of the start beat, where ``P_s`` is ``P`` on the start
+beat.
+
+Fields
+~~~~~~
+
+The unit's start beat is beat ``s`` on ``fse_*`` in cycle ``s + 7``. The
+unit reads each field from ``cfg_*`` when the start beat reaches the stage
+that uses it, in cycles ``s + 6`` to ``s + 22``, and keeps it for the
+sector. The capture lock of ous_ctl holds the staging steady over that
+span, so the fields are those staged when the read gate rose. A bench that
+drives the unit alone must hold ``cfg_*`` steady from ``s + 6`` to
+``s + 22``.
+
+============ ============================= ==================================
+symbol       field                         use
+============ ============================= ==================================
+``S_z``      STEP, clamped                 zone step
+``R``        RSTEP [23:0]                  baud per sample, 0.24, which
+                                           software sets to
+                                           ``round(2^46 / STEP)``
+``N_s``      ACQ_WIN [7:0]                 settle, bauds
+``W``        ACQ_WIN [15:8]                window, bauds
+``lb``       ACQ_WIN [17:16]               block ``B = 2^lb``: code 0, 1, 2
+                                           give ``lb`` 2, 3, 4, and code 3
+                                           acts as 2 (16 bauds)
+``L``        ACQ_WIN [21:18]               lag in blocks, 0 acts as 1
+``DL``       ACQ_LIMIT [15:0]              deadline, bauds
+``DMIN``     ACQ_LIMIT [31:16]             least ``MAG``
+``REF``      ACQ_REF [15:0]                reference phase, 2^-16 of a
+                                           quarter turn
+``w[r][m]``  JEQ_TAP                       joint taps (two readers only)
+``o_r``      OFFSET                        reader offsets (two readers only)
+============ ============================= ==================================
+
+The number of blocks in a window without gaps is ``N_b = W >> lb`` and the
+number of pairs it gives is ``N_p = max(N_b - L, 1)``.
+
+Position and demodulation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Sample ``x`` of the sector is lane ``i`` of beat ``s + j`` with
+``x = 8 j + i``. Its position in bauds, in units of 2^-24 baud, is::
+
+    u(x) = x * R
+
+The baud count of the sample is ``floor(u(x) / 2^24)`` and its demodulator
+angle is the 8-bit ``a = (u(x) >> 18) mod 256``, the position modulo four
+bauds in steps of 1/64 baud. One baud of the preamble is a quarter turn, so
+``a`` counts 1/256 of a turn. The quarter ``q = a[7:6]`` and the step
+``f = a[5:0]`` select a cosine and sine of the angle from a quarter-wave
+table sampled at the middle of each step::
+
+    K[f] = round(127 * cos(pi * (2 f + 1) / 256))      f = 0 .. 63
+
+    K = 127 127 127 127 126 126 125 125 124 124 123 122 121 120 119 118
+        117 115 114 113 111 110 108 106 105 103 101  99  97  95  93  91
+         89  86  84  82  79  77  74  72  69  67  64  61  58  56  53  50
+         47  44  41  38  35  32  29  26  23  20  17  14  11   8   5   2
+
+    q   cos          sin
+    0   K[f]         K[63 - f]
+    1   -K[63 - f]   K[f]
+    2   -K[f]        -K[63 - f]
+    3   K[63 - f]    -K[f]
+
+With ``y(x)`` the 10-bit equalizer output, the demodulated sample is
+``I(x) = y * cos`` and ``Q(x) = -y * sin`` (17-bit signed), so that a block
+sum turns counterclockwise when the preamble runs faster than ``R``
+predicts.
+
+Blocks
+~~~~~~
+
+With ``v = floor(u(x) / 2^24) - N_s``, sample ``x`` belongs to block
+``m = v >> lb`` when ``v >= 0`` and ``m <= 63``, and to no block
+otherwise. Blocks are numbered from 0 at the end of the settle, and block
+``m`` covers the bauds ``[N_s + m B, N_s + (m + 1) B)`` of the acquisition
+frame. There are at most 64 blocks in a sector. The sums of a block are::
+
+    SI_m = sum of I(x),  SQ_m = sum of Q(x)        (23-bit signed)
+    P_m  = (sat_16(SI_m >>> (lb + 4)), sat_16(SQ_m >>> (lb + 4)))
+
+A block is complete when its last sample has been seen, which is always in
+an active beat of the sector. A block is valid when none of its samples lies
+in a beat with hold. A block that overlaps hold keeps its number, so the
+numbers run on through a gap.
+
+Pairs and the window
+~~~~~~~~~~~~~~~~~~~~
+
+Complete blocks are taken in increasing order. A valid block ``m`` with
+``m >= L`` whose block ``m - L`` is valid forms a pair, and::
+
+    D = D + (I_m I_(m-L) + Q_m Q_(m-L),  Q_m I_(m-L) - I_m Q_(m-L))
+
+where ``(I_m, Q_m) = P_m``. ``D`` starts at 0 in every sector and is held in
+40 bits, which never overflow. The window ends with the block ``m_end``
+whose pair brings the pair count to ``N_p``. Blocks after ``m_end`` are not
+used. Without gaps, ``m_end = N_b - 1`` and the window is bauds ``N_s`` to
+``N_s + W`` when ``W`` is a multiple of ``B``. A gap costs the pairs that
+touch it, so the window grows by whole blocks until ``N_p`` pairs are found.
+If block 63 passes without that, the window never ends.
+
+The blocks accepted for the phase are the valid blocks ``m <= m_end``. Over
+them::
+
+    N   = their count (1 .. 64)
+    M   = sum of their numbers m (11 bits)
+    SP  = sum of their P_m (24-bit signed, both parts)
+
+The beat ``b_w`` is the beat that holds the last sample of block ``m_end``.
+
+Two readers
+~~~~~~~~~~~
+
+With ``READERS = 2`` each reader is demodulated on its own. Reader ``r``
+uses the angle of ``u(x) - U_r`` with ``U_r = (o_r * R) >>> 6`` (the
+offset in units of 2^-24 baud, floor), so that its phasor refers to the
+instants at which that reader is interpolated. Block membership comes from
+``u(x)`` alone, so both readers' blocks hold the same samples, and validity
+from the hold flag of the beat, which is the OR of the readers' flags. The
+joint equalizer's response at the preamble frequency is, for each reader::
+
+    H_r = (w[r][0] - w[r][-2] - w[r][2]) + j (w[r][-1] - w[r][1])
+
+because a delay of one baud turns the preamble by a quarter turn. The block
+phasor used from here on is the complex sum::
+
+    P_m = sat_16((H_0 S_m(0) + H_1 S_m(1)) >>> (lb + 13))   (both parts)
+
+where ``S_m(r) = SI_m + j SQ_m`` of reader ``r``. Joint taps are taken in
+units of 2^-9, like the equalizer taps. With one reader ``P_m`` is as given
+above.
+
+Angles
+~~~~~~
+
+Both angles come from the same normalization and CORDIC. For a vector
+``(X, Y)`` let ``n`` be the larger of the two's-complement widths of ``X``
+and ``Y`` (the width of 0 is 1), and ``h = max(0, n - 18)``. Then::
+
+    X0, Y0 = X >>> h, Y >>> h
+    if X0 < 0:  X0, Y0, Z0 = -X0, -Y0, 0x8000  else  Z0 = 0
+
+and 12 iterations, ``i = 0 .. 11``, in 20-bit signed ``X``, ``Y`` and 16-bit
+``Z`` (modulo 2^16)::
+
+    d = +1 if Y_i >= 0 else -1
+    X_(i+1) = X_i + d * (Y_i >>> i)
+    Y_(i+1) = Y_i - d * (X_i >>> i)
+    Z_(i+1) = Z_i + d * T_i
+
+    T = 8192 4836 2555 1297 651 326 163 81 41 20 10 5
+
+``T_i = round(2^16 atan(2^-i) / 2 pi)``, so the angle ``Z_12`` is in units
+of 2^-16 turn (signed), and ``X_12`` is the magnitude times the CORDIC gain
+of about 1.6468, scaled by ``2^-h``. The gain is not removed.
+
+Estimates
+~~~~~~~~~
+
+``alpha`` is the angle of ``D`` and ``beta`` the angle of ``SP``. Over ``L``
+blocks of ``B`` bauds the phasor turns by ``alpha``, so the rate of the
+preamble against ``R`` is ``delta = 4 alpha / (2^16 L B)`` quarter turn per
+baud. In fixed point, with ``RL[L] = round(2^16 / L)``::
+
+    RL  = 65536 32768 21845 16384 13107 10923 9362 8192 7282 6554 5958
+          5461 5041 4681 4369                                (L = 1 .. 15)
+    a_c = clamp(alpha, -(L << (lb + 7)), L << (lb + 7))
+    r   = (a_c * RL[L]) >>> (6 + lb)          phase rate, 2^-24 quarter
+                                              turn per baud, |r| <= 2^17
+    dS  = (S_z * r + 2^23) >>> 24
+    S_a = clamp(S_z - dS, OUS_STEP_MIN, OUS_STEP_MAX)    estimated step
+
+The clamp of ``alpha`` keeps the correction within 1/128 of the step. A
+faster preamble gives a positive ``r`` and a shorter step. The estimate is
+first-order in ``delta``, which leaves an error of ``delta^2`` (6 ppm at
+0.25 %).
+
+The magnitude readback and the threshold use, with ``X`` and ``h`` from the
+angle of ``D``::
+
+    MAG = usat_16((X_12 << h) >> 16)
+
+``MAG`` is about 1.6468 ``|D|`` / 2^16.
+
+The phase is that of the preamble at the mean position of the accepted
+blocks, ``phi = (beta << 2) mod 2^16`` in units of 2^-16 quarter turn. That
+position in units of 2^-8 baud, with ``RN[N] = round(2^16 / N)``, is::
+
+    ubar = 256 N_s + 128 B + ((M * RN[N]) >>> (8 - lb))
+
+    RN  = 65536 32768 21845 16384 13107 10923 9362 8192 7282 6554 5958
+          5461 5041 4681 4369 4096 3855 3641 3449 3277 3121 2979 2849 2731
+          2621 2521 2427 2341 2260 2185 2114 2048 1986 1928 1872 1820 1771
+          1725 1680 1638 1598 1560 1524 1489 1456 1425 1394 1365 1337 1311
+          1285 1260 1237 1214 1192 1170 1150 1130 1111 1092 1074 1057 1040
+          1024                                               (N = 1 .. 64)
+
+The NCO's start phase enters through ``P_s * R`` (49 bits, 2^-46 baud)::
+
+    us16 = (P_s * R >> 30) mod 2^16       its fraction, 2^-16 baud
+    us8  =  P_s * R >> 38                 2^-8 baud
+
+The acquisition frame and the NCO are taken to agree exactly, one baud per
+``S_z`` samples, so NCO baud ``k`` lies at ``us + k`` bauds. The mismatch of
+``R`` against ``1 / S_z`` is below 2^-24 baud per baud and is ignored.
+
+Nominal baud count
+~~~~~~~~~~~~~~~~~~
+
+The unit counts bauds as the NCO would with ``P_s = 0``. For every beat
+``t`` from the start beat up to and including the end beat::
+
+    p0(s) = 0,  b0(s) = 0
+    n0(t) = number of j in 0 .. 7 with p0(t) + j S_z < 8 * 2^22
+    b0(t + 1) = min(b0(t) + n0(t), 2^16)
+    p0(t + 1) = p0(t) + n0(t) S_z - 8 * 2^22
+
+``b0(t + 1)`` is the nominal count of bauds before beat ``t + 1``. The
+NCO's own count before beat ``t + 1`` is ``k(t + 1) = b0(t + 1) - c`` with::
+
+    c = number of i in 1 .. 4 with p0(t + 1) + P_s >= i * S_z
+
+The deadline is compared with ``b0``.
+
+Hand-off, failure and the jump
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each beat ``t`` of the sector is examined once, in order, until the sector
+is released. A beat with ``t >= s + 8``, active, without hold, at or after
+``b_w`` (``b_w + 1`` with two readers) and with ``b0(t + 1) <= DL`` is the
+hand-off beat if ``MAG >= DMIN``, and a failure beat (low ``|D|``)
+otherwise. An active beat
+that does not qualify and has ``b0(t + 1) > DL`` is a failure beat
+(deadline). The end beat of a sector that has not been released is a
+failure (sector end). Hold therefore defers the hand-off to the first beat
+without hold, and the window ends no earlier than ``b_w``, whatever its
+gaps. With one reader beat ``b_w`` never has hold, because hold on it would
+make block ``m_end`` invalid, so hold defers the hand-off by growing the
+window, or when it falls on the beats from ``s + 8`` on that follow an
+early window.
+
+For the hand-off beat ``t``, the first baud that the new timing serves is
+``k' = k(t + 1)``. The phase of the preamble at that baud, against the
+reference, is::
+
+    du = us8 + 256 k' - ubar                                (signed)
+    e  = (us16 + phi - REF + ((r * du + 2^15) >>> 16)) mod 2^16
+
+read as a signed 16-bit value, a fraction of a baud in [-1/2, 1/2). The
+jump, in units of 2^-22 sample, is::
+
+    J = ((-e) * S_a + 2^15) >>> 16          |J| <= S_a / 2
+
+On the hand-off beat the NCO uses ``A = J`` in place of a loop result, and
+the clamp and carry rules of the NCO apply to it as to any adjustment. At
+the end of the beat ``S`` takes ``S_a`` (rule 3 of the step update), and
+``E`` increments. Beat ``t + 1`` carries the new epoch. It is the zero-phase
+start and the first tracking beat, and every later beat of the sector is
+tracking.
+
+A failure makes no jump, loads no step and leaves ``E`` alone. Tracking
+starts from the zone step on the beat after the failure beat. Every failure
+sets ACQ_FAIL and makes the sector bad, including one on the end beat,
+which leaves nothing for the NCO to do (``acq_release`` stays low on it).
+The readback of a failure with a valid estimate holds the ``J`` computed
+for its beat as above, the end beat included, if the beat is ``s + 8`` or
+later. An earlier beat shows no jump, because ``P_s`` is not in yet. The
+step load of a hand-off raises no STEP_SAT. Sectors in bypass and
+zone-error sectors have no acquisition outcome.
+
+The reference phase ``REF`` is the phase of the preamble at a correct baud
+instant, modulo a baud. For the target ``G(z) = g0 + g1 z + g2 z^2``,
+software computes it as ``1/2 + (2/pi) arg G(e^(-j pi/2))`` quarter turn,
+modulo 1. For example the target 1 + D (``g0 = g1``, ``g2 = 0``) has
+``arg G = -pi/4`` and ``REF = 0``.
+
+Latencies
+~~~~~~~~~
+
+Beat ``t`` is on ``fse_*`` in cycle ``t + 7``. The decision for beat ``t``
+is on the unit's outputs to the NCO in cycle ``t + 26``, so the NCO acts on
+beat ``t`` in its own cycle ``t + 27``. The unit takes ``P_s`` from the NCO
+in cycle ``s + 28``.
+
+================================== ==========================================
+event                              cycle
+================================== ==========================================
+hand-off or failure of beat t      ``acq_*`` to ous_itp in t + 26
+jump, step load, epoch advance     NCO cycle t + 27
+ACQ_FAIL set in STATUS             end of t + 26 (``irq`` from t + 28)
+readback registers written         end of t + 26, for a failure on the end
+                                   beat ``e`` at the end of e + 26
+bad flag of the sector             with the end beat at ous_pck, e + 35
+================================== ==========================================
+
+The failure on the end beat is therefore decided nine cycles before the
+packer closes the sector, so the TLAST beat carries it.
+
+The hand-off baud ``k'`` is at most ``k_a + 1 + 8 / S_z``, with
+``k_a = N_s + (m_end + 1) B``, when no hold defers it and the window ends
+after beat ``s + 7``. With the settle and
+window at most 112 bauds together, the hand-off is within baud 120 down to
+OSR 1.25.
 
 Packer and FIFO (ous_pck)
 -------------------------

@@ -146,6 +146,9 @@ SYNC_TIME     0x044  RO     [21:6] sample index, [5:0] mu (1/64 sample)
 SECTOR_INFO   0x048  RO     result of the last closed sector (below)
 SECTOR_COUNT  0x04C  RO     [15:0] TLAST beats written to the FIFO
 NCO_STEP      0x050  RO     [23:0] the NCO step register
+ACQ_STEP      0x054  RO     acquisition step estimate and outcome (below)
+ACQ_PHASE     0x058  RO     acquisition phase jump (below)
+ACQ_MAG       0x05C  RO     acquisition magnitude and counts (below)
 zone table    0x800  RW     shadow bank of zone z, word w at 0x800+128z+4w
 ============= ====== ====== ==================================================
 
@@ -163,7 +166,8 @@ bit name        set when
 0   SECTOR_DONE a TLAST beat is written into the FIFO
 1   SYNC_FOUND  a sync mark is accepted
 2   SYNC_MISS   a sector ends or its window closes with no mark
-3   ACQ_FAIL    acquisition fails
+3   ACQ_FAIL    acquisition fails: deadline, low ``|D|`` or sector end
+                before the hand-off
 4   ZONE_ERR    a read gate rises on a stale, loading or invalid zone
 5   OVERFLOW    a due beat or close meets a full FIFO
 6   CLOSE_LOST  a close is lost because 255 are already pending
@@ -182,6 +186,35 @@ SECTOR_INFO is written when a sector's close is decided at the packer:
 acquisition fail, [20] zone error, [21] overflow or drop. SYNC_INDEX and
 SYNC_TIME are written when a mark is accepted and keep their value until
 the next mark.
+
+The three acquisition registers report what acquisition decided in the
+last sector that ran it (zones without BYPASS). They are written together
+once per such sector, at the end of cycle ``t + 26`` for the beat ``t`` on
+which the sector was released (hand-off or failure) or for its end beat, and
+read the new values from cycle ``t + 27``. That is at least ten cycles
+before the sector's TLAST beat can be written, so software that reads them
+after SECTOR_DONE sees that sector, unless the next sector has already been
+released. The symbols are those of the datapath specification.
+
+========= ======= ===========================================================
+register  bits    field
+========= ======= ===========================================================
+ACQ_STEP  [23:0]  estimated step ``S_a``, 2.22, when the estimate was valid
+          [24]    estimate valid: the beat was at or after the window's end
+          [25]    hand-off made
+          [26]    failure at the deadline
+          [27]    failure on low ``|D|`` (``MAG`` below its minimum)
+          [28]    failure at the sector end
+ACQ_PHASE [31:0]  jump ``J`` in 2^-22 sample, signed, when the estimate was
+                  valid and the beat was ``s + 8`` or later (the value
+                  applied on a hand-off, before the NCO's clamp)
+ACQ_MAG   [15:0]  ``MAG``, about 1.6468 ``|D|`` / 2^16, saturated
+          [22:16] accepted blocks ``N``
+          [28:23] pairs in the window
+========= ======= ===========================================================
+
+Fields of a register whose estimate was not valid read 0, apart from the
+outcome bits.
 
 Zone table
 ----------
@@ -211,8 +244,9 @@ word  name       fields
 15    GEAR       [15:0] first baud of gear 1, [31:16] first baud of gear 2
 16    ACQ_MODE   [15:0] HANDOFF baud for bypass, [16] BYPASS
 17    ACQ_WIN    [7:0] settle bauds, [15:8] window bauds, [17:16] block
-                 (0: 4, 1: 8, 2: 16 bauds), [21:18] lag in blocks
-18    ACQ_LIMIT  [15:0] deadline baud, [31:16] minimum of the magnitude of D
+                 (0: 4, 1: 8, 2 and 3: 16 bauds), [21:18] lag in blocks
+                 (0 acts as 1)
+18    ACQ_LIMIT  [15:0] deadline baud, [31:16] minimum of ``MAG``
 19    ACQ_REF    [15:0] reference phase, 2^-16 of a quarter turn
 20    OFFSET     [8:0] reader 0 and [24:16] reader 1 phase offset, signed,
                  1/64 sample, within -128 to +128

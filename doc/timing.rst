@@ -6,19 +6,22 @@ The figures on this page come from one run of ``make synth`` on the
 full-size design with the constraints of ``syn/ous.sdc``, which leave a fifth
 of the cycle to the logic outside the ports and take 60 ps of clock
 uncertainty. The run leaves its reports in ``build/synth/ous_1r``. No
-endpoint has negative slack, and the worst one has 159 ps.
+endpoint has negative slack, and the worst one has 124 ps.
 
 ===================== ===============================
 result                value
 ===================== ===============================
-worst slack           +159 ps (timing error detector)
+worst slack           +124 ps (acquisition, ``D``)
 total negative slack  0
-cells                 64,245 (9,447 registers)
-cell area             11,169 um^2
+cells                 99,218 (14,563 registers)
+cell area             16,350 um^2
 ===================== ===============================
 
-These are synthesis figures. The design has not been through place and
-route yet, so wire loads and buffering are estimates.
+The acquisition unit accounts for nearly all of the growth over the
+build before it, which ``make synth`` puts at 64,245 cells and 9,447
+registers. Of the registers 4,807 are in ``ous_acq``, and with its changes
+to the NCO and the control unit it adds about 35,000 cells. These are synthesis figures. The design has not been through place
+and route yet, so wire loads and buffering are estimates.
 
 Worst path of each unit
 -----------------------
@@ -26,31 +29,32 @@ Worst path of each unit
 A path is listed under the unit that holds its end register. Names are
 relative to the unit's instance unless they start in another unit. The
 figures come from the per-unit reports ``timing_<unit>.rpt`` that
-``make synth`` writes beside ``timing.rpt``. The look-ahead delay and the
-split of the interpolator into NCO, banks and index sequencer were read
-from the same netlist with the report restricted to their registers.
+``make synth`` writes beside ``timing.rpt``. The synthesis script has no
+per-unit report for ``ous_acq``, so its row is the design's worst endpoint
+in ``timing.rpt``, which lies in that unit.
 
 ================ ===================================== ========================================= ==========
 unit             start                                 end                                       slack (ps)
 ================ ===================================== ========================================= ==========
-``ous_ctl``      input ``apb_paddr[8]``                ``u_regs.ctl_rdata_q[28]``                999
-``ous_fe``       ``fe_gain_digits[1]``                 ``fe_data[28]``                           373
-``ous_fse``      ``fse_hist_s1[17]``                   ``g_lane[1].u_lane.fse_pair_s2[150]``     830
-``ous_lad``      ``g_stage[18].ctrl[0]``               ``g_stage[19].ctrl[0]``                   2801
-``ous_nco``      ``u_lad.g_stage[19].ctrl[4]`` (hold)  ``itp_phase[11]``                         214
-``ous_itp_bank`` ``g_lane[0].u_farrow.itp_pow3_s2[2]`` ``g_lane[0].u_farrow.itp_term_s3[24]``    533
-``ous_itp_seq``  ``u_nco.itp_sf_s1[2]``                ``itp_bidx_next[15]``                     1912
-``ous_tl``       ``u_ted.tl_tap_sum_s2[16]``           ``u_ted.tl_sum_s3[24]``                   159
-``ous_sm``       ``u_tl.tl_sf[3]``                     ``sm_close_s1``                           643
-``ous_pck``      input ``axis_tready``                 ``u_fifo.u_side_ram.g_flop.rd_data_q[7]`` 1358
+``ous_ctl``      input ``apb_paddr[0]``                ``u_regs.ctl_rdata_q[1]``                 1134
+``ous_fe``       ``fe_gain_digits[14]``                ``fe_data[0]``                            556
+``ous_fse``      ``fse_cur_s1[2]``                     ``g_lane[1].u_lane.fse_pair_s2[17]``      849
+``ous_acq``      ``u_block.bk_start_s6``               ``u_block.bk_d_im[39]``                   124
+``ous_lad``      ``u_fse.g_lane[5].u_lane.fse_y[9]``   ``g_stage[0].g_data.data[59]``            2496
+``ous_itp``      ``u_lad.g_stage[19].ctrl[4]`` (hold)  ``u_nco.itp_phase[1]``                    189
+``ous_tl``       ``u_ted.tl_tap_sum_s2[16]``           ``u_ted.tl_sum_s3[22]``                   198
+``ous_sm``       ``u_tl.tl_sf[3]``                     ``sm_close_s1``                           561
+``ous_pck``      input ``axis_tready``                 ``u_fifo.pck_bypass_side_q[10]``          1327
 ================ ===================================== ========================================= ==========
 
-The worst path of the timing detector is its final add of the tap
-products. In the front end it is the gain multiply, which starts from the
-Booth digits of the gain that are registered beside the gain accumulator.
-The interpolator bank is limited by the sum of the three Farrow products,
-because its last stage reduces ``683 T``, the rounding half and ``x`` in
-carry-save form before a single carry-select add.
+The worst path of the acquisition unit is the accumulation of ``D``, a
+three-input add of 40 bits. Its CORDIC stages, each with two dependent
+add-subtracts, use parallel-prefix adders, because the synthesis tool
+builds a plain ``+`` as a ripple chain and two of those do not fit in a
+cycle. The detector sum of ``ous_tl`` takes the same kind of adder for the
+same reason. The worst path of the interpolator is still the NCO
+recurrence, which the hand-off left as it was: the jump goes through the
+adjustment register, and the step estimate through registered multiples.
 
 NCO recurrence
 --------------
@@ -71,5 +75,6 @@ Margins from one build to the next
 
 A rebuild after an edit elsewhere in the design can move these slacks by
 about 100 ps, because synthesis recovers area wherever its own estimate
-shows spare time. The timing detector and the NCO recurrence have the least
+shows spare time. The accumulation of ``D``, the CORDIC stages of
+acquisition, the timing detector and the NCO recurrence have the least
 margin, so check them first after a change.

@@ -8,9 +8,9 @@ beat. Every unit takes ``clk`` and the synchronized active-low reset
 units and when. Formats are those of the datapath specification.
 
 An output is named after the unit that drives it (``fe_``, ``fse_``,
-``lad_``, ``itp_``, ``tl_``, ``sm_``, ``pck_``, ``ctl_``). Zone and global
-fields reach a unit as ``cfg_`` inputs straight from the staging registers;
-the unit captures them on its own start beat. Multi-lane buses put lane or
+``acq_``, ``lad_``, ``itp_``, ``tl_``, ``sm_``, ``pck_``, ``ctl_``). Zone
+and global fields reach a unit as ``cfg_`` inputs straight from the staging
+registers; the unit captures them on its own start beat. Multi-lane buses put lane or
 slot ``i`` in bits ``[W*i+W-1:W*i]``.
 
 Beat bus
@@ -45,6 +45,8 @@ sm_stamp_bidx       in  16   baud index of the mark
 sm_stamp_time       in  22   timestamp of the mark
 sm_miss             in  1    sync miss (STATUS.SYNC_MISS)
 acq_fail            in  1    acquisition failure (STATUS.ACQ_FAIL)
+acq_rb_valid        in  1    write ACQ_STEP, ACQ_PHASE and ACQ_MAG
+acq_rb_step         in  32   with acq_rb_phase and acq_rb_mag, 32 each
 pck_close_valid     in  1    a close was decided, with pck_close_info
 pck_close_info      in  22   [15:0] bauds, [16] bad, [17] sync found,
                              [18] sync miss, [19] acq fail, [20] zone
@@ -80,6 +82,40 @@ fse_data            out 80   8 x 10-bit output of beat b in cycle b+7
 fse_sf, fse_hold    out 4, 1
 =================== === ==== ============================================
 
+ous_acq
+-------
+
+Parameter ``READERS`` (1 or 2).
+
+=================== === ======= =========================================
+fse_data            in  80R     equalizer output of beat b in cycle b+7
+fse_sf, fse_hold    in  4, 1    flags of reader 0, OR of the readers' hold
+cfg_step, cfg_rstep in  24, 24  zone STEP and RSTEP
+cfg_acq_mode        in  32      zone word ACQ_MODE (BYPASS)
+cfg_acq_win         in  32      zone word ACQ_WIN
+cfg_acq_limit       in  32      zone word ACQ_LIMIT
+cfg_acq_ref         in  32      zone word ACQ_REF
+cfg_offset          in  9R      reader offsets (READERS = 2)
+cfg_jeq             in  160     zone words JEQ_TAP (READERS = 2)
+itp_start_phase     in  25      P_s from ous_itp
+acq_handoff         out 1       to ous_itp, for NCO beat t in cycle t+26
+acq_release         out 1
+acq_jump            out 26
+acq_step            out 24
+acq_fail            out 1       pulse: STATUS.ACQ_FAIL, cycle t+26
+acq_bad             out 1       to ous_pck: sector failed, with its end
+                                beat in cycle e+35
+acq_rb_valid        out 1       pulse: write the readback registers
+acq_rb_step         out 32      ACQ_STEP layout
+acq_rb_phase        out 32      ACQ_PHASE layout
+acq_rb_mag          out 32      ACQ_MAG layout
+=================== === ======= =========================================
+
+The unit reads its zone fields in cycles s+6 to s+22 of a sector that
+starts with beat s, stage by stage, and relies on the capture lock of
+``ous_ctl`` to keep ``cfg_*`` steady over that span. Its results for NCO
+beat t are on ``acq_*`` in cycle t+26.
+
 ous_lad
 -------
 
@@ -102,6 +138,11 @@ tl_loop_valid       in  1       loop result of NCO beat t in cycle t+35
 tl_loop_adj         in  26      A
 tl_loop_dstep       in  16      dS
 tl_loop_epoch       in  4       epoch of beat t
+acq_handoff         in  1       NCO beat t is the hand-off beat, cycle t+26
+acq_release         in  1       beat t ends acquisition (hand-off or
+                                failure), cycle t+26
+acq_jump            in  26      J of the hand-off, with acq_handoff
+acq_step            in  24      S_a, steady from before the hand-off
 itp_slot_cnt        out 3       n, 0 on beats that are not active
 itp_slot_data       out 70R     7 x 10-bit interpolated samples
 itp_slot_lane       out 21      7 x 3-bit lane
@@ -111,12 +152,15 @@ itp_sidx            out 16      sample index of lane 0
 itp_epoch           out 4
 itp_track           out 1       the beat is tracking
 itp_sf, itp_hold    out 4, 1
+itp_start_phase     out 25      P of the last start beat, from cycle s+28
 itp_step            out 24      the S register
 itp_step_sat        out 1       pulse: S clamped
 =================== === ======= =========================================
 
 The slot outputs of NCO beat t are valid in cycle t+31. A loop result on
-``tl_loop_*`` in cycle c is registered and used by the NCO in cycle c+1.
+``tl_loop_*`` or a hand-off on ``acq_*`` in cycle c is registered and used
+by the NCO in cycle c+1. A bench that drives ``ous_itp`` alone ties the
+``acq_*`` inputs to 0, which is acquisition that never releases the loop.
 
 ous_tl
 ------
@@ -166,7 +210,7 @@ sm_slot_sample      in  (L-1)SW
 sm_slot_bit         in  L-1
 sm_sf               in  4
 sm_sync_found/miss  in  1, 1     on the end beat
-sec_acq_fail        in  1        on the end beat
+sec_acq_fail        in  1        on the end beat (acq_bad)
 axis_*                           AXI4-Stream master
 pck_*               out          events and close info to ous_ctl
 =================== === ======== ========================================

@@ -10,6 +10,12 @@ rtl/ous_fe.v
 rtl/ous_fse_lane.v
 rtl/ous_fse.v
 rtl/ous_lad.v
+rtl/ous_acq_trig.v
+rtl/ous_acq_demod.v
+rtl/ous_acq_block.v
+rtl/ous_acq_cordic.v
+rtl/ous_acq_est.v
+rtl/ous_acq.v
 rtl/ous_nco.v
 rtl/ous_itp_lane_dec.v
 rtl/ous_itp_mu_table.v

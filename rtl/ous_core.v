@@ -1,9 +1,11 @@
 // Ouessant-RC core, shared by the single- and dual-reader tops.
 //
 // The core chains the fixed-latency units from the ADC to the packer and
-// closes the timing loop from the slicer back to the NCO. The zone fields
-// reach every unit from the staging registers of ous_ctl, and each unit
-// captures them on its own sector-start beat.
+// closes the timing loop from the slicer back to the NCO. Acquisition taps
+// the equalizer output ahead of the look-ahead delay and hands its result
+// to the NCO with the delayed beats. The zone fields reach every unit from
+// the staging registers of ous_ctl, and each unit captures them on its own
+// sector-start beat.
 module ous_core #(
     parameter integer READERS = 1
 ) (
@@ -48,8 +50,8 @@ module ous_core #(
 
   // Register file and sequencer
   wire [     OUS_SF_W-1:0] ctl_sf;
-  // The acquisition, LMS and joint-equalizer words and the reserved bits of
-  // the staging copy have no reader in this build.
+  // The LMS words and the reserved bits of the staging copy have no reader
+  // in this build.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [OUS_ZONE_BITS-1:0] ctl_zone_stage;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -71,6 +73,11 @@ module ous_core #(
   wire                     pck_tlast_written;
   wire                     pck_overflow;
   wire                     pck_close_lost;
+  wire                     acq_fail;
+  wire                     acq_rb_valid;
+  wire [             31:0] acq_rb_step;
+  wire [             31:0] acq_rb_phase;
+  wire [             31:0] acq_rb_mag;
 
   ous_ctl #(
       .READERS(READERS)
@@ -104,7 +111,11 @@ module ous_core #(
       .sm_stamp_bidx    (sm_stamp_bidx),
       .sm_stamp_time    (sm_stamp_time),
       .sm_miss          (sm_miss),
-      .acq_fail         (1'b0),
+      .acq_fail         (acq_fail),
+      .acq_rb_valid     (acq_rb_valid),
+      .acq_rb_step      (acq_rb_step),
+      .acq_rb_phase     (acq_rb_phase),
+      .acq_rb_mag       (acq_rb_mag),
       .pck_close_valid  (pck_close_valid),
       .pck_close_info   (pck_close_info),
       .pck_tlast_written(pck_tlast_written),
@@ -121,7 +132,12 @@ module ous_core #(
   wire [31:0] zone_target = ctl_zone_stage[32*OUS_ZW_TARGET+:32];
   wire [31:0] zone_loop_gain = ctl_zone_stage[32*OUS_ZW_LOOP_GAIN+:32];
   wire [31:0] zone_gear = ctl_zone_stage[32*OUS_ZW_GEAR+:32];
+  wire [31:0] zone_rstep = ctl_zone_stage[32*OUS_ZW_RSTEP+:32];
   wire [31:0] zone_acq_mode = ctl_zone_stage[32*OUS_ZW_ACQ_MODE+:32];
+  wire [31:0] zone_acq_win = ctl_zone_stage[32*OUS_ZW_ACQ_WIN+:32];
+  wire [31:0] zone_acq_limit = ctl_zone_stage[32*OUS_ZW_ACQ_LIMIT+:32];
+  wire [31:0] zone_acq_ref = ctl_zone_stage[32*OUS_ZW_ACQ_REF+:32];
+  wire [159:0] zone_jeq = ctl_zone_stage[32*OUS_ZW_JEQ_TAP0+:160];
   wire [31:0] zone_offset = ctl_zone_stage[32*OUS_ZW_OFFSET+:32];
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -181,6 +197,43 @@ module ous_core #(
     end
   endgenerate
 
+  // Acquisition on the equalizer output
+  wire                   acq_handoff;
+  wire                   acq_release;
+  wire [  OUS_ADJ_W-1:0] acq_jump;
+  wire [ OUS_STEP_W-1:0] acq_step;
+  wire                   acq_bad;
+  wire [OUS_PHASE_W-1:0] itp_start_phase;
+
+  ous_acq #(
+      .READERS(READERS)
+  ) u_acq (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .fse_data       (fse_data),
+      .fse_sf         (fse_sf[OUS_SF_W-1:0]),
+      .fse_hold       (|fse_hold),
+      .cfg_step       (zone_step[OUS_STEP_W-1:0]),
+      .cfg_rstep      (zone_rstep[OUS_RSTEP_W-1:0]),
+      .cfg_acq_mode   (zone_acq_mode),
+      .cfg_acq_win    (zone_acq_win),
+      .cfg_acq_limit  (zone_acq_limit),
+      .cfg_acq_ref    (zone_acq_ref),
+      .cfg_offset     (zone_offsets),
+      .cfg_jeq        (zone_jeq),
+      .itp_start_phase(itp_start_phase),
+      .acq_handoff    (acq_handoff),
+      .acq_release    (acq_release),
+      .acq_jump       (acq_jump),
+      .acq_step       (acq_step),
+      .acq_fail       (acq_fail),
+      .acq_bad        (acq_bad),
+      .acq_rb_valid   (acq_rb_valid),
+      .acq_rb_step    (acq_rb_step),
+      .acq_rb_phase   (acq_rb_phase),
+      .acq_rb_mag     (acq_rb_mag)
+  );
+
   // Look-ahead delay; the readers share one clock, so reader 0 carries the flags
   wire [LAD_W-1:0] lad_out;
   wire [READERS*BEAT_FSE_W-1:0] lad_data = lad_out[READERS*BEAT_FSE_W-1:0];
@@ -217,30 +270,35 @@ module ous_core #(
   ous_itp #(
       .READERS(READERS)
   ) u_itp (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .lad_data     (lad_data),
-      .lad_sf       (lad_sf),
-      .lad_hold     (lad_hold),
-      .cfg_step     (zone_step[OUS_STEP_W-1:0]),
-      .cfg_acq_mode (zone_acq_mode),
-      .cfg_offset   (zone_offsets),
-      .tl_loop_valid(tl_loop_valid),
-      .tl_loop_adj  (tl_loop_adj),
-      .tl_loop_dstep(tl_loop_dstep),
-      .tl_loop_epoch(tl_loop_epoch),
-      .itp_slot_cnt (itp_slot_cnt),
-      .itp_slot_data(itp_slot_data),
-      .itp_slot_lane(itp_slot_lane),
-      .itp_slot_mu  (itp_slot_mu),
-      .itp_bidx     (itp_bidx),
-      .itp_sidx     (itp_sidx),
-      .itp_epoch    (itp_epoch),
-      .itp_track    (itp_track),
-      .itp_sf       (itp_sf),
-      .itp_hold     (itp_hold),
-      .itp_step     (itp_step),
-      .itp_step_sat (itp_step_sat)
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .lad_data       (lad_data),
+      .lad_sf         (lad_sf),
+      .lad_hold       (lad_hold),
+      .cfg_step       (zone_step[OUS_STEP_W-1:0]),
+      .cfg_acq_mode   (zone_acq_mode),
+      .cfg_offset     (zone_offsets),
+      .tl_loop_valid  (tl_loop_valid),
+      .tl_loop_adj    (tl_loop_adj),
+      .tl_loop_dstep  (tl_loop_dstep),
+      .tl_loop_epoch  (tl_loop_epoch),
+      .acq_handoff    (acq_handoff),
+      .acq_release    (acq_release),
+      .acq_jump       (acq_jump),
+      .acq_step       (acq_step),
+      .itp_slot_cnt   (itp_slot_cnt),
+      .itp_slot_data  (itp_slot_data),
+      .itp_slot_lane  (itp_slot_lane),
+      .itp_slot_mu    (itp_slot_mu),
+      .itp_bidx       (itp_bidx),
+      .itp_sidx       (itp_sidx),
+      .itp_epoch      (itp_epoch),
+      .itp_track      (itp_track),
+      .itp_sf         (itp_sf),
+      .itp_hold       (itp_hold),
+      .itp_start_phase(itp_start_phase),
+      .itp_step       (itp_step),
+      .itp_step_sat   (itp_step_sat)
   );
 
   // Slicer and timing loop
@@ -330,7 +388,7 @@ module ous_core #(
       .sm_sf            (sm_sf),
       .sm_sync_found    (sm_sync_found),
       .sm_sync_miss     (sm_sync_miss),
-      .sec_acq_fail     (1'b0),
+      .sec_acq_fail     (acq_bad),
       .axis_tvalid      (axis_tvalid),
       .axis_tready      (axis_tready),
       .axis_tdata       (axis_tdata),

@@ -48,6 +48,10 @@ module ous_ctl_regs #(
     input  wire [21:0] sm_stamp_time,
     input  wire        sm_miss,
     input  wire        acq_fail,
+    input  wire        acq_rb_valid,
+    input  wire [31:0] acq_rb_step,
+    input  wire [31:0] acq_rb_phase,
+    input  wire [31:0] acq_rb_mag,
     input  wire        pck_close_valid,
     input  wire [21:0] pck_close_info,
     input  wire        pck_tlast_written,
@@ -81,6 +85,9 @@ module ous_ctl_regs #(
   reg [21:0] ctl_sync_time;
   reg [SI_W-1:0] ctl_sector_info;
   reg [15:0] ctl_sector_count;
+  reg [31:0] ctl_acq_step;
+  reg [31:0] ctl_acq_phase;
+  reg [31:0] ctl_acq_mag;
   reg [31:0] ctl_rdata_q;
   reg ctl_zone_rd_q;
 
@@ -143,6 +150,9 @@ module ous_ctl_regs #(
   wire [SI_W-1:0] ctl_sector_info_next = pck_close_valid ? pck_close_info[SI_W-1:0] :
       ctl_sector_info;
   wire [15:0] ctl_sector_count_next = ctl_sector_count + {15'h0, pck_tlast_written};
+  wire [31:0] ctl_acq_step_next = acq_rb_valid ? acq_rb_step : ctl_acq_step;
+  wire [31:0] ctl_acq_phase_next = acq_rb_valid ? acq_rb_phase : ctl_acq_phase;
+  wire [31:0] ctl_acq_mag_next = acq_rb_valid ? acq_rb_mag : ctl_acq_mag;
 
   // Read decode
   wire ctl_aligned = apb_paddr[1:0] == 2'b00;
@@ -204,6 +214,18 @@ module ous_ctl_regs #(
         ctl_reg_ro = 1'b1;
         ctl_reg_rdata[OUS_STEP_W-1:0] = itp_step;
       end
+      OUS_REG_ACQ_STEP: begin
+        ctl_reg_ro    = 1'b1;
+        ctl_reg_rdata = ctl_acq_step_next;
+      end
+      OUS_REG_ACQ_PHASE: begin
+        ctl_reg_ro    = 1'b1;
+        ctl_reg_rdata = ctl_acq_phase_next;
+      end
+      OUS_REG_ACQ_MAG: begin
+        ctl_reg_ro    = 1'b1;
+        ctl_reg_rdata = ctl_acq_mag_next;
+      end
       default:              ctl_reg_hit = 1'b0;
     endcase
   end
@@ -254,6 +276,9 @@ module ous_ctl_regs #(
       ctl_sync_time    <= 22'h0;
       ctl_sector_info  <= {SI_W{1'b0}};
       ctl_sector_count <= 16'h0;
+      ctl_acq_step     <= 32'h0;
+      ctl_acq_phase    <= 32'h0;
+      ctl_acq_mag      <= 32'h0;
     end else begin
       ctl_zone_active  <= ctl_zone_active_next;
       ctl_zone_valid   <= ctl_zone_valid_next;
@@ -263,6 +288,9 @@ module ous_ctl_regs #(
       ctl_sync_time    <= ctl_sync_time_next;
       ctl_sector_info  <= ctl_sector_info_next;
       ctl_sector_count <= ctl_sector_count_next;
+      ctl_acq_step     <= ctl_acq_step_next;
+      ctl_acq_phase    <= ctl_acq_phase_next;
+      ctl_acq_mag      <= ctl_acq_mag_next;
     end
   end
 

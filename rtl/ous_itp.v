@@ -1,8 +1,9 @@
 // NCO and interpolators. The NCO finds the baud instants of the beat that is
 // on lad_* in the same cycle, and the Farrow banks interpolate that beat one
 // cycle later, once the first two samples of the next beat have arrived.
-// Slots of NCO beat t leave in cycle t+4, and a loop result on tl_loop_* is
-// registered and steers the NCO in the following cycle.
+// Slots of NCO beat t leave in cycle t+4, and a loop result on tl_loop_* or
+// an acquisition hand-off on acq_* is registered and steers the NCO in the
+// following cycle.
 module ous_itp #(
     parameter integer READERS = 1
 ) (
@@ -18,6 +19,10 @@ module ous_itp #(
     tl_loop_adj,
     tl_loop_dstep,
     tl_loop_epoch,
+    acq_handoff,
+    acq_release,
+    acq_jump,
+    acq_step,
     itp_slot_cnt,
     itp_slot_data,
     itp_slot_lane,
@@ -28,6 +33,7 @@ module ous_itp #(
     itp_track,
     itp_sf,
     itp_hold,
+    itp_start_phase,
     itp_step,
     itp_step_sat
 );
@@ -60,6 +66,10 @@ module ous_itp #(
   input wire [OUS_ADJ_W-1:0] tl_loop_adj;
   input wire [OUS_DSTEP_W-1:0] tl_loop_dstep;
   input wire [OUS_EPOCH_W-1:0] tl_loop_epoch;
+  input wire acq_handoff;
+  input wire acq_release;
+  input wire [OUS_ADJ_W-1:0] acq_jump;
+  input wire [OUS_STEP_W-1:0] acq_step;
   output wire [OUS_CNT_W-1:0] itp_slot_cnt;
   output wire [READERS*SLOT_BUS_W-1:0] itp_slot_data;
   output wire [LANE_BUS_W-1:0] itp_slot_lane;
@@ -70,6 +80,7 @@ module ous_itp #(
   output wire itp_track;
   output wire [OUS_SF_W-1:0] itp_sf;
   output wire itp_hold;
+  output wire [OUS_PHASE_W-1:0] itp_start_phase;
   output wire [OUS_STEP_W-1:0] itp_step;
   output wire itp_step_sat;
 
@@ -82,25 +93,32 @@ module ous_itp #(
   wire [OUS_SF_W-1:0] itp_sf_s1;
   wire itp_hold_s1;
   wire [OUS_EPOCH_W-1:0] itp_epoch_s1;
+  wire itp_release_s1;
 
   ous_nco u_nco (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lad_sf       (lad_sf),
-      .lad_hold     (lad_hold),
-      .cfg_step     (cfg_step),
-      .tl_loop_valid(tl_loop_valid),
-      .tl_loop_adj  (tl_loop_adj),
-      .tl_loop_dstep(tl_loop_dstep),
-      .tl_loop_epoch(tl_loop_epoch),
-      .itp_cnt_s1   (itp_cnt_s1),
-      .itp_lane_s1  (itp_lane_s1),
-      .itp_mu_s1    (itp_mu_s1),
-      .itp_sf_s1    (itp_sf_s1),
-      .itp_hold_s1  (itp_hold_s1),
-      .itp_epoch_s1 (itp_epoch_s1),
-      .itp_step     (itp_step),
-      .itp_step_sat (itp_step_sat)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lad_sf         (lad_sf),
+      .lad_hold       (lad_hold),
+      .cfg_step       (cfg_step),
+      .tl_loop_valid  (tl_loop_valid),
+      .tl_loop_adj    (tl_loop_adj),
+      .tl_loop_dstep  (tl_loop_dstep),
+      .tl_loop_epoch  (tl_loop_epoch),
+      .acq_handoff    (acq_handoff),
+      .acq_release    (acq_release),
+      .acq_jump       (acq_jump),
+      .acq_step       (acq_step),
+      .itp_cnt_s1     (itp_cnt_s1),
+      .itp_lane_s1    (itp_lane_s1),
+      .itp_mu_s1      (itp_mu_s1),
+      .itp_sf_s1      (itp_sf_s1),
+      .itp_hold_s1    (itp_hold_s1),
+      .itp_epoch_s1   (itp_epoch_s1),
+      .itp_release_s1 (itp_release_s1),
+      .itp_start_phase(itp_start_phase),
+      .itp_step       (itp_step),
+      .itp_step_sat   (itp_step_sat)
   );
 
   // Indexes, tracking and slot pipeline
@@ -108,27 +126,28 @@ module ous_itp #(
   wire [LANE_BUS_W-1:0] itp_lane_s3;
 
   ous_itp_seq u_seq (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lad_sf       (lad_sf),
-      .cfg_acq_mode (cfg_acq_mode),
-      .itp_cnt_s1   (itp_cnt_s1),
-      .itp_lane_s1  (itp_lane_s1),
-      .itp_mu_s1    (itp_mu_s1),
-      .itp_sf_s1    (itp_sf_s1),
-      .itp_hold_s1  (itp_hold_s1),
-      .itp_epoch_s1 (itp_epoch_s1),
-      .itp_cnt_s3   (itp_cnt_s3),
-      .itp_lane_s3  (itp_lane_s3),
-      .itp_slot_cnt (itp_slot_cnt),
-      .itp_slot_lane(itp_slot_lane),
-      .itp_slot_mu  (itp_slot_mu),
-      .itp_bidx     (itp_bidx),
-      .itp_sidx     (itp_sidx),
-      .itp_epoch    (itp_epoch),
-      .itp_track    (itp_track),
-      .itp_sf       (itp_sf),
-      .itp_hold     (itp_hold)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lad_sf        (lad_sf),
+      .cfg_acq_mode  (cfg_acq_mode),
+      .itp_cnt_s1    (itp_cnt_s1),
+      .itp_lane_s1   (itp_lane_s1),
+      .itp_mu_s1     (itp_mu_s1),
+      .itp_sf_s1     (itp_sf_s1),
+      .itp_hold_s1   (itp_hold_s1),
+      .itp_epoch_s1  (itp_epoch_s1),
+      .itp_release_s1(itp_release_s1),
+      .itp_cnt_s3    (itp_cnt_s3),
+      .itp_lane_s3   (itp_lane_s3),
+      .itp_slot_cnt  (itp_slot_cnt),
+      .itp_slot_lane (itp_slot_lane),
+      .itp_slot_mu   (itp_slot_mu),
+      .itp_bidx      (itp_bidx),
+      .itp_sidx      (itp_sidx),
+      .itp_epoch     (itp_epoch),
+      .itp_track     (itp_track),
+      .itp_sf        (itp_sf),
+      .itp_hold      (itp_hold)
   );
 
   // Phase of every lane

@@ -1,6 +1,7 @@
 // Sector bookkeeping of the interpolator: baud and sample indexes, the
-// tracking flag of bypass mode, and the pipeline that carries the slot
-// lanes, phases and flags alongside the Farrow stages.
+// tracking flag, and the pipeline that carries the slot lanes, phases and
+// flags alongside the Farrow stages. In bypass mode tracking starts at the
+// HANDOFF baud, otherwise on the beat after acquisition releases the loop.
 module ous_itp_seq (
     clk,
     rst_n,
@@ -12,6 +13,7 @@ module ous_itp_seq (
     itp_sf_s1,
     itp_hold_s1,
     itp_epoch_s1,
+    itp_release_s1,
     itp_cnt_s3,
     itp_lane_s3,
     itp_slot_cnt,
@@ -52,6 +54,7 @@ module ous_itp_seq (
   input wire [OUS_SF_W-1:0] itp_sf_s1;
   input wire itp_hold_s1;
   input wire [OUS_EPOCH_W-1:0] itp_epoch_s1;
+  input wire itp_release_s1;
   output reg [OUS_CNT_W-1:0] itp_cnt_s3;
   output reg [LANE_BUS_W-1:0] itp_lane_s3;
   output reg [OUS_CNT_W-1:0] itp_slot_cnt;
@@ -90,8 +93,9 @@ module ous_itp_seq (
 
   wire [OUS_BIDX_W-1:0] itp_bidx_s1 = itp_start_s1 ? {OUS_BIDX_W{1'b0}} : itp_bidx_next;
   wire [OUS_SIDX_W-1:0] itp_sidx_s1 = itp_start_s1 ? {OUS_SIDX_W{1'b0}} : itp_sidx_last + BEAT_SAMPLES;
-  wire itp_track_s1 = itp_active_s1 & itp_bypass &
-      ((itp_track_hold & ~itp_start_s1) | (itp_bidx_s1 >= itp_handoff));
+  wire itp_track_s1 = itp_active_s1 & ((itp_track_hold & ~itp_start_s1) |
+      (itp_bypass & (itp_bidx_s1 >= itp_handoff)));
+  wire itp_released_s1 = itp_release_s1 & ~itp_bypass;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,7 +105,7 @@ module ous_itp_seq (
     end else begin
       itp_bidx_next  <= itp_bidx_s1 + {{(OUS_BIDX_W - OUS_CNT_W) {1'b0}}, itp_bauds_s1};
       itp_sidx_last  <= itp_sidx_s1;
-      itp_track_hold <= itp_track_s1 | (itp_track_hold & ~itp_start_s1);
+      itp_track_hold <= itp_track_s1 | (itp_track_hold & ~itp_start_s1) | itp_released_s1;
     end
   end
 

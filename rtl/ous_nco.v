@@ -4,7 +4,9 @@
 // are registers, so the instants for either step are plain adds and the
 // candidates of an active beat are carry-save levels and one add. Of the
 // beat flags only hold acts ahead of the adders, and the others pick among
-// finished sums at the end.
+// finished sums at the end. The acquisition hand-off arrives a cycle ahead
+// like a loop result: its jump takes the place of A, and the step estimate
+// is loaded with its multiples at the end of the beat.
 module ous_nco (
     clk,
     rst_n,
@@ -15,12 +17,18 @@ module ous_nco (
     tl_loop_adj,
     tl_loop_dstep,
     tl_loop_epoch,
+    acq_handoff,
+    acq_release,
+    acq_jump,
+    acq_step,
     itp_cnt_s1,
     itp_lane_s1,
     itp_mu_s1,
     itp_sf_s1,
     itp_hold_s1,
     itp_epoch_s1,
+    itp_release_s1,
+    itp_start_phase,
     itp_step,
     itp_step_sat
 );
@@ -81,12 +89,18 @@ module ous_nco (
   input wire [OUS_ADJ_W-1:0] tl_loop_adj;
   input wire [OUS_DSTEP_W-1:0] tl_loop_dstep;
   input wire [OUS_EPOCH_W-1:0] tl_loop_epoch;
+  input wire acq_handoff;
+  input wire acq_release;
+  input wire [OUS_ADJ_W-1:0] acq_jump;
+  input wire [OUS_STEP_W-1:0] acq_step;
   output reg [OUS_CNT_W-1:0] itp_cnt_s1;
   output reg [LANE_BUS_W-1:0] itp_lane_s1;
   output reg [MU_BUS_W-1:0] itp_mu_s1;
   output reg [OUS_SF_W-1:0] itp_sf_s1;
   output reg itp_hold_s1;
   output reg [OUS_EPOCH_W-1:0] itp_epoch_s1;
+  output reg itp_release_s1;
+  output reg [OUS_PHASE_W-1:0] itp_start_phase;
   output reg [OUS_STEP_W-1:0] itp_step;
   output reg itp_step_sat;
 
@@ -168,19 +182,38 @@ module ous_nco (
 
   // The zone-step registers stay out of reset and follow cfg_step through
   // it, so that a start beat in the first cycle after reset finds them set.
+  // The acquisition step is steady for many cycles before its hand-off, and
+  // its multiples follow it the same way.
+  wire [MULT_W-1:0] itp_acq_step_ext = {{(MULT_W - OUS_STEP_W) {1'b0}}, acq_step};
+  reg [OUS_STEP_W-1:0] itp_acq_step;
+  reg [MULT_W-1:0] itp_acq_step_x3;
+  reg [MULT_W-1:0] itp_acq_step_x5;
+  reg [MULT_W-1:0] itp_acq_step_x7;
+
   always @(posedge clk) begin
     itp_zone_step <= itp_cfg_step;
     itp_zone_step_x3 <= TIMES_3 * itp_cfg_step_ext;
     itp_zone_step_x5 <= TIMES_5 * itp_cfg_step_ext;
     itp_zone_step_x7 <= TIMES_7 * itp_cfg_step_ext;
     itp_zone_sat <= itp_cfg_low | itp_cfg_high;
+    itp_acq_step <= acq_step;
+    itp_acq_step_x3 <= TIMES_3 * itp_acq_step_ext;
+    itp_acq_step_x5 <= TIMES_5 * itp_acq_step_ext;
+    itp_acq_step_x7 <= TIMES_7 * itp_acq_step_ext;
   end
 
   // The epoch test is made on arrival against the epoch that the next beat
-  // inherits. A start beat, whose epoch moves on, never applies a result, so
-  // the early compare gives the same answer. An adjustment that fails it is
-  // zeroed here, which leaves only the hold flag in front of the adders.
-  wire itp_loop_ok = tl_loop_valid & (tl_loop_epoch == itp_beat_epoch);
+  // inherits, one more after a hand-off. A start beat, whose epoch moves
+  // on, never applies a result, so the early compare gives the same answer.
+  // An adjustment that fails it is zeroed here, which leaves only the hold
+  // flag in front of the adders. A hand-off puts its jump in the same
+  // register.
+  reg itp_handoff_q;
+  reg itp_release_q;
+  wire itp_handoff = itp_handoff_q & ~lad_hold & itp_steer;
+  wire [OUS_EPOCH_W-1:0] itp_next_epoch = itp_beat_epoch +
+      {{(OUS_EPOCH_W - 1) {1'b0}}, itp_handoff};
+  wire itp_loop_ok = tl_loop_valid & (tl_loop_epoch == itp_next_epoch);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,18 +226,28 @@ module ous_nco (
       itp_loop_below <= {SUM_W{1'b0}};
       itp_loop_above <= {SUM_W{1'b0}};
     end else begin
-      itp_loop_adj <= itp_loop_ok ? tl_loop_adj : {OUS_ADJ_W{1'b0}};
+      itp_loop_adj <= acq_handoff ? acq_jump : itp_loop_ok ? tl_loop_adj : {OUS_ADJ_W{1'b0}};
       itp_loop_dstep <= tl_loop_dstep;
       itp_loop_dstep_x3 <= DSTEP_TIMES_3 * itp_dstep_ext;
       itp_loop_dstep_x5 <= DSTEP_TIMES_5 * itp_dstep_ext;
       itp_loop_dstep_x7 <= DSTEP_TIMES_7 * itp_dstep_ext;
-      itp_loop_match <= itp_loop_ok;
+      itp_loop_match <= itp_loop_ok & ~acq_handoff;
       itp_loop_below <= itp_dstep_wide - STEP_MIN_WIDE;
       itp_loop_above <= itp_dstep_wide - STEP_MAX_WIDE - {{(SUM_W - 1) {1'b0}}, 1'b1};
     end
   end
 
   wire itp_apply = itp_loop_match & ~lad_hold & itp_steer;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      itp_handoff_q <= 1'b0;
+      itp_release_q <= 1'b0;
+    end else begin
+      itp_handoff_q <= acq_handoff;
+      itp_release_q <= acq_release;
+    end
+  end
 
   // Multiples of S and of the zone step, T_0 to T_8
   wire [MULT_W-1:0] itp_smult[0:8];
@@ -282,7 +325,7 @@ module ous_nco (
 
   // Adjustment and carry in use, as the checker sees them
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [OUS_ADJ_W-1:0] itp_adj_use = itp_apply ? itp_loop_adj : {OUS_ADJ_W{1'b0}};
+  wire [OUS_ADJ_W-1:0] itp_adj_use = (itp_apply | itp_handoff) ? itp_loop_adj : {OUS_ADJ_W{1'b0}};
   wire [OUS_CARRY_W-1:0] itp_carry_use = itp_steer ? itp_carry : {OUS_CARRY_W{1'b0}};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -411,6 +454,12 @@ module ous_nco (
       itp_step_x5 <= itp_zone_step_x5;
       itp_step_x7 <= itp_zone_step_x7;
       itp_step_sat <= itp_zone_sat;
+    end else if (itp_handoff) begin
+      itp_step <= itp_acq_step;
+      itp_step_x3 <= itp_acq_step_x3;
+      itp_step_x5 <= itp_acq_step_x5;
+      itp_step_x7 <= itp_acq_step_x7;
+      itp_step_sat <= 1'b0;
     end else if (itp_apply && itp_sum_low) begin
       itp_step <= OUS_STEP_MIN;
       itp_step_x3 <= STEP_MIN_X3;
@@ -434,16 +483,19 @@ module ous_nco (
     end
   end
 
-  // Phase, carry and epoch
+  // Phase, carry and epoch. The beat after a hand-off is the zero-phase
+  // start and carries the next epoch.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       itp_phase <= {OUS_PHASE_W{1'b0}};
       itp_carry <= {OUS_CARRY_W{1'b0}};
       itp_epoch <= {OUS_EPOCH_W{1'b0}};
+      itp_start_phase <= {OUS_PHASE_W{1'b0}};
     end else begin
-      itp_epoch <= itp_beat_epoch;
+      itp_epoch <= itp_beat_epoch + {{(OUS_EPOCH_W - 1) {1'b0}}, itp_handoff};
       itp_phase <= itp_phase_next;
       itp_carry <= itp_carry_next;
+      if (itp_start) itp_start_phase <= itp_phase;
     end
   end
 
@@ -456,6 +508,7 @@ module ous_nco (
       itp_sf_s1 <= {OUS_SF_W{1'b0}};
       itp_hold_s1 <= 1'b0;
       itp_epoch_s1 <= {OUS_EPOCH_W{1'b0}};
+      itp_release_s1 <= 1'b0;
     end else begin
       itp_cnt_s1 <= itp_count;
       for (j = 0; j < OUS_SLOTS; j = j + 1) begin
@@ -470,6 +523,7 @@ module ous_nco (
       itp_sf_s1 <= lad_sf;
       itp_hold_s1 <= lad_hold;
       itp_epoch_s1 <= itp_beat_epoch;
+      itp_release_s1 <= itp_release_q;
     end
   end
 

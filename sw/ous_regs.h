@@ -26,6 +26,9 @@
 #define OUS_REG_SECTOR_INFO 0x048u
 #define OUS_REG_SECTOR_COUNT 0x04Cu
 #define OUS_REG_NCO_STEP 0x050u
+#define OUS_REG_ACQ_STEP 0x054u
+#define OUS_REG_ACQ_PHASE 0x058u
+#define OUS_REG_ACQ_MAG 0x05Cu
 
 /* Zone table window, shadow bank only */
 #define OUS_ZONE_BASE 0x800u
@@ -114,6 +117,21 @@
 #define OUS_SECTOR_COUNT_MASK 0x0000FFFFu
 #define OUS_NCO_STEP_MASK 0x00FFFFFFu
 
+/* ACQ_STEP, ACQ_PHASE and ACQ_MAG */
+#define OUS_AS_STEP_SHIFT 0u
+#define OUS_AS_STEP_MASK 0x00FFFFFFu
+#define OUS_AS_VALID (1u << 24)
+#define OUS_AS_HANDOFF (1u << 25)
+#define OUS_AS_FAIL_DEADLINE (1u << 26)
+#define OUS_AS_FAIL_MAG (1u << 27)
+#define OUS_AS_FAIL_END (1u << 28)
+#define OUS_AM_MAG_SHIFT 0u
+#define OUS_AM_MAG_MASK 0x0000FFFFu
+#define OUS_AM_BLOCKS_SHIFT 16u
+#define OUS_AM_BLOCKS_MASK 0x007F0000u
+#define OUS_AM_PAIRS_SHIFT 23u
+#define OUS_AM_PAIRS_MASK 0x1F800000u
+
 /* Zone words */
 #define OUS_ZW_STEP 0u
 #define OUS_ZW_RSTEP 1u
@@ -190,7 +208,7 @@
 #define OUS_ZF_HANDOFF_MASK 0x0000FFFFu
 #define OUS_ZF_BYPASS (1u << 16)
 
-/* ACQ_WIN, block code 0: 4, 1: 8, 2: 16 bauds */
+/* ACQ_WIN, block code 0: 4, 1: 8, 2 and 3: 16 bauds; lag 0 acts as 1 */
 #define OUS_ZF_SETTLE_SHIFT 0u
 #define OUS_ZF_SETTLE_MASK 0x000000FFu
 #define OUS_ZF_WINDOW_SHIFT 8u

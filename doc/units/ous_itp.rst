@@ -67,7 +67,7 @@ together with ``3 dS``, ``5 dS`` and ``7 dS``, so the new multiples of ``S``
 are one add each. The clamp tests ``S + dS`` against the limits and, when it
 fires, loads the constant multiples of the limit.
 
-The worst NCO path in the full-size synthesis has 214 ps of slack at
+The worst NCO path in the full-size synthesis has 189 ps of slack at
 3.0 ns (``make synth``, see the timing page).
 
 Timing loop
@@ -87,11 +87,24 @@ The step is updated at the end of the NCO cycle, first match wins:
 
 1. a start beat loads the clamped zone step, also under hold;
 2. hold keeps ``S``;
-3. an applied loop result gives ``S + dS``, clamped to the legal range;
-4. otherwise ``S`` is kept.
+3. the hand-off beat loads the acquisition estimate;
+4. an applied loop result gives ``S + dS``, clamped to the legal range;
+5. otherwise ``S`` is kept.
 
 ``S`` is always in range, so an active beat without a loop result, for which
-the specification adds ``dS = 0``, keeps it too. ``itp_step_sat`` is high for
+the specification adds ``dS = 0``, keeps it too.
+
+Acquisition hands off through the same door as a loop result. ``acq_*`` for
+NCO beat ``t`` arrives in cycle ``t + 26``, one cycle ahead of the beat.
+On ``acq_handoff`` the adjustment register takes ``acq_jump`` instead of
+the loop result (there is none before the loop closes), so the jump goes
+through the carry-save candidates, the clamp and the carry like any ``A``.
+The estimate and its multiples 3, 5 and 7 are registered every cycle from
+``acq_step``, which is steady well before the hand-off, so rule 3 loads
+finished multiples. The epoch moves on at the end of the hand-off beat, and
+the epoch test of a loop result arriving in that cycle compares with the
+moved epoch. The NCO also keeps ``P`` of the last start beat on
+``itp_start_phase`` for acquisition. ``itp_step_sat`` is high for
 one cycle after a clamp, including the clamp of a zone step outside the
 range. ``itp_step`` is the ``S`` register itself. A zone-error beat is not a
 start beat here, so it neither loads the step nor moves the epoch.
@@ -106,7 +119,8 @@ baud index of a beat is the sum of the counts of the earlier active beats of
 its sector, and the sample index advances by 8 every beat. In bypass mode the
 first active beat whose baud index is at least HANDOFF sets the tracking
 flag, which then stays set on every active beat until the next start.
-Acquisition mode is not built, so without BYPASS no beat is tracking.
+Without BYPASS the flag is set from the beat after the one that
+acquisition released (``acq_release``, hand-off or failure).
 
 Interpolator bank
 -----------------

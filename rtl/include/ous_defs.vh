@@ -49,6 +49,25 @@ localparam integer OUS_FAR_POW_W = 10;
 localparam integer OUS_FAR_RECIP = 683;
 localparam integer OUS_FAR_SHIFT = 22;
 
+// Acquisition
+localparam integer OUS_RSTEP_W = 24;
+localparam integer OUS_ACQ_POS_W = 40;
+localparam integer OUS_ACQ_PROD_W = 17;
+localparam integer OUS_ACQ_TRIG_W = 8;
+localparam integer OUS_ACQ_SUM_W = 23;
+localparam integer OUS_ACQ_PH_W = 16;
+localparam integer OUS_ACQ_D_W = 40;
+localparam integer OUS_ACQ_SP_W = 24;
+localparam integer OUS_ACQ_BLOCKS = 64;
+localparam integer OUS_ACQ_BLOCK_W = 6;
+localparam integer OUS_ACQ_CORDIC_W = 20;
+localparam integer OUS_ACQ_NORM_W = 18;
+localparam integer OUS_ACQ_ITER = 12;
+localparam integer OUS_ACQ_ANGLE_W = 16;
+localparam integer OUS_ACQ_RATE_W = 19;
+localparam integer OUS_ACQ_MAG_W = 16;
+localparam integer OUS_ACQ_MIN_BEATS = 8;
+
 // Counters and stamps
 localparam integer OUS_SIDX_W = 16;
 localparam integer OUS_BIDX_W = 16;
@@ -85,5 +104,6 @@ localparam integer OUS_LAT_TL = 2;
 localparam integer OUS_LAT_SM = 2;
 localparam integer OUS_LAT_PCK = 2;
 localparam integer OUS_LAT_LOOP = 9;
+localparam integer OUS_LAT_ACQ = 19;
 localparam integer OUS_LAT_NCO = OUS_LAT_FE + OUS_LAT_FSE + OUS_LAD_DEPTH;
 localparam integer OUS_CAPTURE_LOCK = 40;

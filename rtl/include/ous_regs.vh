@@ -24,6 +24,9 @@ localparam [11:0] OUS_REG_SYNC_TIME = 12'h044;
 localparam [11:0] OUS_REG_SECTOR_INFO = 12'h048;
 localparam [11:0] OUS_REG_SECTOR_COUNT = 12'h04C;
 localparam [11:0] OUS_REG_NCO_STEP = 12'h050;
+localparam [11:0] OUS_REG_ACQ_STEP = 12'h054;
+localparam [11:0] OUS_REG_ACQ_PHASE = 12'h058;
+localparam [11:0] OUS_REG_ACQ_MAG = 12'h05C;
 
 // Zone table window, shadow bank of each zone
 localparam [11:0] OUS_ZONE_BASE = 12'h800;
@@ -80,6 +83,15 @@ localparam integer OUS_SI_SYNC_MISS = 18;
 localparam integer OUS_SI_ACQ_FAIL = 19;
 localparam integer OUS_SI_ZONE_ERR = 20;
 localparam integer OUS_SI_OVERFLOW = 21;
+
+// ACQ_STEP and ACQ_MAG fields
+localparam integer OUS_AS_VALID = 24;
+localparam integer OUS_AS_HANDOFF = 25;
+localparam integer OUS_AS_FAIL_DEADLINE = 26;
+localparam integer OUS_AS_FAIL_MAG = 27;
+localparam integer OUS_AS_FAIL_END = 28;
+localparam integer OUS_AM_BLOCKS_LSB = 16;
+localparam integer OUS_AM_PAIRS_LSB = 23;
 
 // Zone words
 localparam integer OUS_ZW_STEP = 0;
@@ -138,10 +150,17 @@ localparam integer OUS_ZF_SETTLE_LSB = 0;
 localparam integer OUS_ZF_WINDOW_LSB = 8;
 localparam integer OUS_ZF_BLOCK_LSB = 16;
 localparam integer OUS_ZF_LAG_LSB = 18;
+localparam integer OUS_ZF_SETTLE_W = 8;
+localparam integer OUS_ZF_WINDOW_W = 8;
+localparam integer OUS_ZF_BLOCK_W = 2;
+localparam integer OUS_ZF_LAG_W = 4;
 
 // ACQ_LIMIT fields
 localparam integer OUS_ZF_DEADLINE_LSB = 0;
 localparam integer OUS_ZF_DMIN_LSB = 16;
+localparam integer OUS_ZF_DEADLINE_W = 16;
+localparam integer OUS_ZF_DMIN_W = 16;
+localparam integer OUS_ZF_REF_W = 16;
 
 // OFFSET fields, signed 9-bit in 1/64 sample
 localparam integer OUS_ZF_OFS0_LSB = 0;
