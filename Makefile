@@ -51,19 +51,20 @@ synth:
 # Unit, model and top-level tests
 include dv/unit/itp/itp.mk
 include dv/unit/pck/pck.mk
+include dv/unit/acq/acq.mk
 include dv/tb/model/model.mk
 include dv/tb/tb.mk
 include dv/tb/targets/targets.mk
 include formal/pck/formal.mk
 include dv/model/loop.mk
 
-test: test-itp test-pck test-model test-top targets formal-pck
+test: test-itp test-pck test-acq test-model test-top targets formal-pck
 
 clean:
 	rm -rf $(BUILD)
 
 # Everything CI runs, with one closing count
-CI_TARGETS := lint elab test-model test-itp test-pck formal-pck test-top targets-selftest targets mutants
+CI_TARGETS := lint elab test-model test-itp test-pck test-acq formal-pck test-top targets-selftest targets mutants
 
 .PHONY: ci
 ci:

@@ -5,8 +5,8 @@ The plan was reviewed twice before the RTL was written, each time by
 readers who had only the requirements and the plan and worked concrete cases
 through it. The tables keep each failing case, its severity, what the design
 does about it and the test or run that covers it. Top-level tests are named
-as ``make test-top`` runs them (dv/tb), unit tests as ``make test-itp`` and
-``make test-pck`` run them.
+as ``make test-top`` runs them (dv/tb), unit tests as ``make test-itp``,
+``make test-pck`` and ``make test-acq`` run them.
 
 First review
 ------------
@@ -19,20 +19,29 @@ DR-1  A zone switch from OSR 3.33 to 1.25  high     The NCO is the only writer o
       sector on the old step, so the                own start beat. Loop results carry    from baud 0); itp unit
       baud count and sync index were                an epoch and older ones are dropped.  ``epoch``
       wrong.
-DR-2  Acquisition at OSR 1.25 reached the  high     Feed-forward acquisition ahead of     not built yet; the rules are
-      stream near baud 170, and the                 the 20-beat look-ahead delay, with    in the datapath specification
-      projection baud was unknown.                  the hand-off at a fixed NCO baud.     (acquisition rules)
-DR-3  Detector sums of beats made before   high     Epoch tag on every beat; the slicer   itp unit ``epoch``; model
-      a zero-phase jump kicked the loop             discards pairs that straddle an       self-test (epoch discard); the
-      after the jump.                               epoch and the NCO drops older         zero-phase jump itself is not
-                                                    results.                              built yet
-DR-4  Hold between window end and          high     Hold wins, the hand-off is deferred   itp unit ``hold_track`` (step
-      hand-off either broke the coast               and the jump re-projected; past the   frozen under hold); the
-      invariant or lost the estimate.               deadline acquisition fails.           deferred hand-off is not
-                                                                                          built yet
-DR-5  A sector ending with the sync        medium   The sector end reaches the packer     top-level ``sync_end``
-      window open was closed as good                after the fixed sync latency; the
-      before the miss was known.                    verdict rides on the end beat.
+DR-2  Acquisition at OSR 1.25 reached the  high     Feed-forward acquisition ahead of     top-level ``acq_latency``
+      stream near baud 170, and the                 the 20-beat look-ahead delay, with    (hand-off by baud 120 at OSR
+      projection baud was unknown.                  the hand-off at a fixed NCO baud.     1.25, 2.0 and 3.33) and
+                                                                                          ``acq_fields``; acq unit
+                                                                                          ``random`` and ``sweep``
+DR-3  Detector sums of beats made before   high     Epoch tag on every beat; the slicer   top-level ``acq_jump`` (jumps
+      a zero-phase jump kicked the loop             discards pairs that straddle an       of -0.45 T and +0.45 T with a
+      after the jump.                               epoch and the NCO drops older         hot loop) and ``acq_half``
+                                                    results.                              (a jump of exactly T/2); itp
+                                                                                          unit ``epoch``; model
+                                                                                          self-test
+DR-4  Hold between window end and          high     Hold wins, the hand-off is deferred   top-level ``acq_hold`` (hold
+      hand-off either broke the coast               and the jump re-projected; past the   on the beat that would hand
+      invariant or lost the estimate.               deadline acquisition fails.           off, hold after an early
+                                                                                          window, hold past the
+                                                                                          deadline), step checker; acq
+                                                                                          unit ``hold``; itp unit
+                                                                                          ``hold_track``
+DR-5  A sector ending with the sync        medium   The sector end reaches the packer     top-level ``sync_end``,
+      window open was closed as good                after the fixed sync latency; the     ``acq_short`` (sector end
+      before the miss was known.                    verdict rides on the end beat.        before hand-off) and
+                                                                                          ``acq_none`` (no preamble);
+                                                                                          acq unit ``short``
 DR-6  A 300-cycle stall across sectors     high     Pending-close counter of 255 with     top-level ``long_stall`` and
       and one-cycle read gates let later            CLOSE_LOST; every beat due while a    ``close_lost``; pck unit tests
       sectors overtake an earlier close.            close is pending is dropped and its   (stall across one-cycle
@@ -41,10 +50,10 @@ DR-7  A zone select change at the gate     high     Two banks per zone with a co
       rise, or a rewrite in progress,               a stale flag, and a zone-error
       ran a sector on wrong or torn                 sector for a rise while stale or
       parameters.                                   copying.
-DR-8  The frequency estimate at 16 dB      high     Longest window, 16-baud blocks, a     not built yet; the target
-      over 48 bauds was worse than no               programmable lag, and gear 0 keeps    harness prints the
-      estimate.                                     integrating. The target stands and    acquisition targets as not
-                                                    the measured figure is reported.      measured
+DR-8  The frequency estimate at 16 dB      high     Longest window, 16-baud blocks, a     acq unit ``sweep`` (noisy
+      over 48 bauds was worse than no               programmable lag, and gear 0 keeps    preambles at every OSR and
+      estimate.                                     integrating. The target stands and    PW50, spread printed); the
+                                                    the measured figure is reported.      target itself by ``targets``
 DR-9  A loop delay of 12 cycles limited    high     Select-and-add detector, the          top-level ``loop_latency``
       gear-0 gain and left 3 to 4% T of             adjustment added inside the NCO       measures NCO to NCO 9 cycles
       timing error.                                 recurrence, two-stage Farrow: 9       and interpolator output to
@@ -68,10 +77,10 @@ R2-1  A weak but healthy sector raised     high     The dropout detector measure
 R2-2  Hold on the start beat kept the old  high     The start-beat load of the zone step  itp unit ``start_hold``
       step, so acquisition would predict            has priority over hold, and that
       the wrong instants.                           beat is exempt from the coast rule.
-R2-3  One asperity in mid-preamble left    high     Blocks are numbered through a gap,    not built yet; the rule is in
-      no block pair L apart, and the                valid blocks L apart pair up, the     the datapath specification
-      phase was projected from the wrong            window extends until enough pairs     (acquisition rules)
-      centre.                                       exist, and the phase is projected
+R2-3  One asperity in mid-preamble left    high     Blocks are numbered through a gap,    top-level ``acq_gap`` (B = 16,
+      no block pair L apart, and the                valid blocks L apart pair up, the     W = 96, L = 3, hold over block
+      phase was projected from the wrong            window extends until enough pairs     3) and ``acq_asperity``; acq
+      centre.                                       exist, and the phase is projected     unit ``hold``
                                                     from the mean accepted position.
 R2-4  A sector ending before the sync      medium   Any sector with sync enabled that     top-level ``sync_end``
       window opened was delivered as                ends without an accepted mark is a    (sector ends before the

@@ -31,7 +31,13 @@ which measures line coverage. It contains:
 
 A NumPy floating-point model (dv/model) with ideal band-limited
 interpolation at the true bit instants replays dumped stimuli for the
-requirement targets. Its results are on the results page.
+requirement targets. The target bench (dv/tb/targets) runs seeded channel
+sectors through ``ous_1r`` with acquisition in front, each from a reset and
+at a random phase, and dumps the ADC beats, the stream, the registers and
+the instant of every baud, which a monitor bound to ``ous_itp`` records. A
+bit-true Python copy of the datapath and acquisition formats, written from
+the datapath specification, replays every dump, and any difference from
+the block fails the target. Its results are on the results page.
 
 Bound checkers (dv/sva) carry the invariants as concurrent assertions:
 one slot per NCO instant, phase continuity except at an epoch change, the
@@ -39,13 +45,24 @@ step frozen under hold, strictly increasing timestamps, AXI4-Stream and APB
 rules, FIFO never written full or read empty, TLAST count against closes,
 at most one sync verdict per sector.
 
+Acquisition adds its own. On the NCO (ous_itp_chk) the phase moves only by
+a loop result or, on the hand-off beat, by the jump, the step changes only
+on a start beat, the hand-off beat and a loop update (never under hold,
+apart from the start beat's zone load), the hand-off loads the estimate,
+the epoch steps once on a start beat and once after the hand-off, and the
+start phase handed to acquisition is that of the start beat. On ous_acq
+(ous_acq_chk) every sector is released at most once, a hand-off is never a
+failure and never falls on a start, hold or bypass beat, the readback is
+written exactly with each decision, and an open sector that reaches its end
+beat unreleased fails there.
+
 Test suites
 -----------
 
 ==================== ============================== =================================================
 make target          what runs                      checks
 ==================== ============================== =================================================
-``test-top``         28 top-level runs of ous_1r    every stream beat, register read and status bit
+``test-top``         37 top-level runs of ous_1r    every stream beat, register read and status bit
                      on fixed seeds, two of them    against the models, with the bound checkers on
                      from a random register state
 ``test-top-vlt``     the same runs under Verilator  as above, with line coverage
@@ -53,13 +70,20 @@ make target          what runs                      checks
                                                     against an independent model
 ``test-pck``         20 unit runs of ous_pck        every stream beat and event against an
                                                     independent model
-``test-model``       the datapath model self-test   properties that follow from the specification
+``test-acq``         17 unit runs of ous_acq, one   every decision, jump, step estimate, failure,
+                     from a random register state   readback and bad flag against the acquisition
+                                                    model
+``test-model``       the datapath model self-test   properties that follow from the specification,
+                                                    acquisition against real arithmetic included
 ``formal-pck``       the packer proof at 4 lanes    order (unbounded), frame, size and drain
                                                     (bounded, see the packer note)
-``targets``          48 seeded sectors              samples and decisions bit-exact against the
+``targets``          48 seeded sectors with         samples, decisions, baud instants and the
+                     acquisition in front           acquisition registers bit-exact against the
                                                     Python datapath; requirement targets against
-                                                    the float model (misses listed, not failed)
-``targets-selftest`` the harness self-test          channel, noise, interpolator and estimator
+                                                    the float model and the channel's instants
+                                                    (misses listed and counted, not failed)
+``targets-selftest`` the harness self-test          channel, noise, interpolator, estimators and
+                                                    the Cramer-Rao bound
 ``mutants``          one-line RTL faults            each must make its test fail
 ==================== ============================== =================================================
 
@@ -75,7 +99,8 @@ seven          seven bauds in one cycle followed by none
 sync_window    sync mark at the first and last window positions and one outside
 sync_end       a sector ending with the window open, one ending before the window
                opens, a mark inside the window, sync disabled
-osr125/200/333 readback sectors in acquisition bypass at OSR 1.25, 2.0, 3.33
+osr125/200/333 readback sectors at OSR 1.25, 2.0 and 3.33, the first and last
+               in acquisition mode, osr200 in acquisition bypass
 osr_switch     back-to-back sectors between the extreme steps, sync index and baud
                count exact from baud 0
 conflicts      zone select changing in the rise cycle, commit of the staged zone
@@ -97,7 +122,95 @@ step_sat       the step register driven into both limits
 weak_sector    a third-amplitude sector after a strong one: no hold, and the gain
                loop levels it
 random         random sectors, zones, backpressure and register traffic
+acq_latency    hand-off by baud 120 at OSR 1.25, 2.0 and 3.33: the hand-off baud
+               within one beat of the window end, the jump within 0.04 T of the
+               phase the generated preamble needs, the step within 500 ppm
+acq_jump       jumps of -0.45 T and +0.45 T with a hot loop: no loop result from
+               before the jump reaches the NCO, the slicer drops the one detector
+               pair that straddles the epoch change, results after it apply
+acq_hold       hold on the beat that would hand off: the window grows by a block
+               and the hand-off lands on the beat worked out from the rules, with
+               the jump still right; a window that ends before beat s + 8 and hold
+               from s + 8: the hand-off waits for the first beat without hold and
+               the jump is projected there; then a hold past the deadline:
+               ACQ_FAIL, bad TLAST, ``irq``, cleared by W1C
+acq_asperity   an asperity in mid-preamble at OSR 1.25, 2.0 and 3.33: the blocks
+               under hold are discarded, the window and pairs match the rules, the
+               jump stays within 0.04 T
+acq_gap        B = 16, W = 96, L = 3 with hold over block 3 alone: pairs 4-1, 5-2
+               and 7-4, seven accepted blocks, hand-off after block 7
+acq_half       a phase error of exactly half a baud at OSR 3.33 and 1.25, and at
+               a step of 3.5 where the jump meets the NCO's clamp and part of it
+               carries (the reference phase and settle are chosen from a planning
+               run of the model): the jump is +S_a/2, also in ACQ_PHASE
+acq_none       no preamble: failure on the magnitude, ACQ_FAIL, bad TLAST, ``irq``,
+               no jump, the NCO keeps the zone step
+acq_short      sectors of 1, 12 and 27 beats end before the hand-off: the failure
+               rides on the TLAST beat, with ACQ_FAIL, and ``irq`` rises exactly
+               in cycle t + 28 for the end beat t
+acq_fields     63 sectors with windows of 1 to 63 blocks of 4 bauds and lags of
+               1 to 15, so that every entry of the estimate's reciprocal tables
+               is used; the accepted block count follows the window rules
 ============== ===================================================================
+
+The acquisition tests generate their own Lorentzian 2T preamble on a
+transparent zone (equalizer output four times the ADC code, target g0
+alone), so the bit centres, where the instants should land, are known
+from the NCO's start phase. The expected window, pairs and hand-off beat of
+the hold and gap cases are worked out in the test from the acquisition
+rules, apart from the model. Every other top-level test now runs its
+readback zones in acquisition mode, except osr200, phase_clamp and the tests
+on transparent zones, which keep acquisition bypass.
+
+Acquisition unit bench
+----------------------
+
+The unit bench (dv/unit/acq) drives ous_acq with equalizer beats of a
+Lorentzian 2T preamble followed by random data, made with real arithmetic,
+and compares every cycle's decision, jump, step estimate, failure flag and
+readback words, and the bad flag that meets each end beat at the packer,
+with the acquisition model of the datapath model, which the NCO start phase
+completes as the NCO would send it. The zone fields on
+``cfg_*`` behave as the staging does at the top level: they are steady from
+seven cycles before a start beat reaches the unit until the capture lock
+of that sector ends, and a sector that follows within 33 beats keeps the
+zone, because a staging copy takes that long. The close runs change the
+zone 8 to 12 beats before the next start, while the last sector is still in
+the unit's pipeline.
+
+============ ==================================================================
+run          sectors
+============ ==================================================================
+random       random OSR 1.25 to 3.33, PW50/T 1.6 to 2.6, phase, offset up to
+             0.25 %, noiseless or 16 dB, and random zone fields, holds, short
+             sectors, zone errors, bypass sectors and gaps; seeds 1 to 8 and
+             109 (a failure on beat s + 7 after an early window), an even
+             seed with a reset in mid-traffic, seed 21 from a random state
+sweep        every OSR of 1.25, 1.6, 2.0, 2.5, 2.67, 3.0, 3.33 at PW50/T 1.6,
+             2.1 and 2.6, each noiseless and at 16 dB, default window
+hold         holds inside and after the window and over the deadline
+deadline     deadlines around the window end
+short        short sectors back to back, zone errors between them
+low_d        magnitude thresholds around the measured MAG
+close        random sectors 8 to 12 beats apart, each with a new zone
+============ ==================================================================
+
+The sweep prints how close the hand-off comes to the preamble that was
+sent (``make test-acq``, seed 9, 42 sectors, settle 16, W 96, B 16, L 3;
+in six sectors random holds grew the window past the deadline of baud 160,
+and those failed):
+
+====================== ========= =============== ========= ============ =========
+sectors                hand-offs phase error rms worst     step rms     worst
+====================== ========= =============== ========= ============ =========
+noiseless              19        0.0055 T        0.0111 T  29 ppm       82 ppm
+16 dB, OSR 1.7 to 3.33 11        0.0506 T        0.1145 T  851 ppm      1906 ppm
+16 dB, OSR below 1.7   6         0.0684 T        0.1141 T  1170 ppm     2233 ppm
+====================== ========= =============== ========= ============ =========
+
+These are a few sectors, not the requirement's figures, which the target
+harness measures over its seeded sector set. They show the spread that the
+design review expected at 16 dB.
 
 Mutation testing
 ----------------
@@ -120,24 +233,12 @@ acquisition unit, LMS and the second reader come with those units.
 Planned tests
 -------------
 
-These cases wait for the units that are not built yet. Their rules are
-already in the specification.
+This case waits for the unit that is not built yet. Its rules are already
+in the specification.
 
 =============================== ===========================================
 case                            unit
 =============================== ===========================================
-acquisition at OSR 1.25 within  ous_acq: hand-off at the fixed NCO baud
-120 bauds (DR-2)                settle + W, projected from P_s + k S
-hold between window end and     ous_acq: hand-off deferred to the first
-hand-off (DR-4)                 beat without hold, jump re-projected
-frequency estimate at 16 dB     ous_acq: 16-baud blocks, lag of half the
-(DR-8)                          block count, figure against the target
-asperity in mid-preamble        ous_acq: blocks numbered through the gap,
-(R2-3)                          pairs L apart on either side, window
-                                extended, phase from the mean accepted
-                                position
-asperity during preamble        ous_acq with ous_fe: blocks under hold
-acquisition                     discarded
 reader offset wrapping across   ous_2r: offset carry moves the window one
 a sample boundary               sample later
 =============================== ===========================================

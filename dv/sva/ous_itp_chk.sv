@@ -1,5 +1,6 @@
 // NCO and interpolator invariants: one slot per wrap, no phase lost, step
-// frozen under hold and kept in range, timestamps rising within a sector
+// frozen under hold and kept in range, timestamps rising within a sector,
+// and the acquisition hand-off as the only jump and step load
 module ous_itp_chk #(
     parameter integer READERS = 1
 ) (
@@ -7,6 +8,12 @@ module ous_itp_chk #(
     rst_n,
     lad_sf,
     lad_hold,
+    tl_loop_valid,
+    acq_handoff,
+    acq_jump,
+    acq_step,
+    nco_epoch,
+    nco_start_phase,
     nco_phase,
     nco_carry,
     nco_step_use,
@@ -45,6 +52,12 @@ module ous_itp_chk #(
   /* verilator lint_on SYNCASYNCNET */
   input logic [OUS_SF_W-1:0] lad_sf;
   input logic lad_hold;
+  input logic tl_loop_valid;
+  input logic acq_handoff;
+  input logic [OUS_ADJ_W-1:0] acq_jump;
+  input logic [OUS_STEP_W-1:0] acq_step;
+  input logic [OUS_EPOCH_W-1:0] nco_epoch;
+  input logic [OUS_PHASE_W-1:0] nco_start_phase;
   input logic [OUS_PHASE_W-1:0] nco_phase;
   input logic [OUS_CARRY_W-1:0] nco_carry;
   input logic [OUS_STEP_W-1:0] nco_step_use;
@@ -172,6 +185,74 @@ module ous_itp_chk #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       longint'(itp_step) >= STEP_LOW && longint'(itp_step) <= STEP_HIGH);
 
+  // Acquisition and loop inputs as the NCO registers them for the beat on lad_*
+  logic handoff_now;
+  logic handoff_prev;
+  logic loop_now;
+  logic [OUS_ADJ_W-1:0] jump_now;
+  logic [OUS_STEP_W-1:0] estimate_now;
+  logic inputs_known;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handoff_now <= 1'b0;
+      handoff_prev <= 1'b0;
+      loop_now <= 1'b0;
+      jump_now <= '0;
+      estimate_now <= '0;
+      inputs_known <= 1'b0;
+    end else begin
+      handoff_now <= acq_handoff;
+      handoff_prev <= handoff_now;
+      loop_now <= tl_loop_valid;
+      jump_now <= acq_jump;
+      estimate_now <= acq_step;
+      inputs_known <= 1'b1;
+    end
+  end
+
+  // The phase moves only by a loop result or, on the zero-phase beat, the jump
+  a_adjust_source :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      inputs_known && nco_adj_use != '0 |-> handoff_now || loop_now);
+
+  a_jump_used :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      handoff_now && steer |-> nco_adj_use == jump_now);
+
+  a_handoff_active :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      handoff_now |-> steer && !lad_hold);
+
+  // The step changes only on a start beat, the hand-off beat and a loop
+  // update, and takes the estimate on the hand-off
+  a_step_source :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      inputs_known && !start && !handoff_now && !loop_now |=> $stable(itp_step));
+
+  a_step_handoff :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      handoff_now && !start |=> itp_step == $past(estimate_now));
+
+  // Epoch: one step on a start beat and on the beat after the hand-off
+  a_epoch_steps :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      inputs_known |=> nco_epoch == OUS_EPOCH_W'($past(nco_epoch) + $past(start) + $past(handoff_prev)));
+
+  // Start phase for acquisition: the phase of the start beat, held
+  a_start_phase :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      start |=> nco_start_phase == $past(nco_phase));
+
+  a_start_phase_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      inputs_known && !start |=> $stable(nco_start_phase));
+
+  c_handoff_jump :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) handoff_now && jump_now != '0);
+  c_handoff_clamped :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) handoff_now && v_value > clamp_value);
+
   // Timestamps strictly rising within a sector, modulo 2^22
   logic   out_start;
   logic   have_stamp;
@@ -231,6 +312,12 @@ bind ous_itp ous_itp_chk #(
     .rst_n        (rst_n),
     .lad_sf       (lad_sf),
     .lad_hold     (lad_hold),
+    .tl_loop_valid(tl_loop_valid),
+    .acq_handoff  (acq_handoff),
+    .acq_jump     (acq_jump),
+    .acq_step     (acq_step),
+    .nco_epoch    (u_nco.itp_epoch_s1),
+    .nco_start_phase(itp_start_phase),
     .nco_phase    (u_nco.itp_phase),
     .nco_carry    (u_nco.itp_carry),
     .nco_step_use (u_nco.itp_step_use),

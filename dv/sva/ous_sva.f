@@ -5,3 +5,4 @@ dv/sva/ous_itp_chk.sv
 dv/sva/ous_tl_chk.sv
 dv/sva/ous_sm_chk.sv
 dv/sva/ous_pck_chk.sv
+dv/sva/ous_acq_chk.sv

@@ -16,7 +16,10 @@ class ous_ctl_model;
   localparam int V_SECTOR_COUNT = 5;
   localparam int V_NCO_STEP = 6;
   localparam int V_IRQ = 7;
-  localparam int V_COUNT = 8;
+  localparam int V_ACQ_STEP = 8;
+  localparam int V_ACQ_PHASE = 9;
+  localparam int V_ACQ_MAG = 10;
+  localparam int V_COUNT = 11;
 
   // Zone table, two banks
   bit [31:0] mem[2][OUS_ZONES][OUS_ZONE_WORDS];
@@ -37,6 +40,9 @@ class ous_ctl_model;
   bit [21:0] sector_info;
   bit [15:0] sector_count;
   bit [23:0] nco_step;
+  bit [31:0] acq_step;
+  bit [31:0] acq_phase;
+  bit [31:0] acq_mag;
 
   // Sequencer
   bit [3:0] staged_zone;
@@ -115,6 +121,9 @@ class ous_ctl_model;
     sector_info = '0;
     sector_count = '0;
     nco_step = '0;
+    acq_step = '0;
+    acq_phase = '0;
+    acq_mag = '0;
     staged_zone = '0;
     staged_valid = 1'b0;
     stale_flag = 1'b1;
@@ -163,7 +172,7 @@ class ous_ctl_model;
     case (addr)
       OUS_REG_ID, OUS_REG_CONFIG, OUS_REG_ZONE_ACTIVE, OUS_REG_ZONE_VALID, OUS_REG_SEQ_STATUS,
       OUS_REG_SYNC_INDEX, OUS_REG_SYNC_TIME, OUS_REG_SECTOR_INFO, OUS_REG_SECTOR_COUNT,
-      OUS_REG_NCO_STEP:
+      OUS_REG_NCO_STEP, OUS_REG_ACQ_STEP, OUS_REG_ACQ_PHASE, OUS_REG_ACQ_MAG:
       return !write;
       OUS_REG_STATUS, OUS_REG_IRQ_EN, OUS_REG_ZONE_COMMIT, OUS_REG_ZONE_INVAL,
       OUS_REG_SYNC_PATTERN, OUS_REG_SYNC_CTRL, OUS_REG_SYNC_WINDOW, OUS_REG_TA_CTRL,
@@ -183,6 +192,9 @@ class ous_ctl_model;
       OUS_REG_SECTOR_INFO: return V_SECTOR_INFO;
       OUS_REG_SECTOR_COUNT: return V_SECTOR_COUNT;
       OUS_REG_NCO_STEP: return V_NCO_STEP;
+      OUS_REG_ACQ_STEP: return V_ACQ_STEP;
+      OUS_REG_ACQ_PHASE: return V_ACQ_PHASE;
+      OUS_REG_ACQ_MAG: return V_ACQ_MAG;
       default: return -1;
     endcase
   endfunction
@@ -216,6 +228,9 @@ class ous_ctl_model;
       OUS_REG_SECTOR_INFO: return 32'(sector_info);
       OUS_REG_SECTOR_COUNT: return 32'(sector_count);
       OUS_REG_NCO_STEP: return 32'(nco_step);
+      OUS_REG_ACQ_STEP: return acq_step;
+      OUS_REG_ACQ_PHASE: return acq_phase;
+      OUS_REG_ACQ_MAG: return acq_mag;
       default: return 32'h0;
     endcase
   endfunction
@@ -282,6 +297,9 @@ class ous_ctl_model;
     hist[slot][V_SECTOR_COUNT] = 32'(sector_count);
     hist[slot][V_NCO_STEP] = 32'(nco_step);
     hist[slot][V_IRQ] = 32'(|(status & irq_en));
+    hist[slot][V_ACQ_STEP] = acq_step;
+    hist[slot][V_ACQ_PHASE] = acq_phase;
+    hist[slot][V_ACQ_MAG] = acq_mag;
   endfunction
 
   // Compare a late check against the history around its cycle

@@ -36,6 +36,8 @@ class ous_scoreboard;
   int miss_events;
   int hold_events;
   int sat_events;
+  int acq_events;
+  int acq_fail_events;
   int slot_histogram[8];
   longint last_flag_cycle;
 
@@ -70,6 +72,20 @@ class ous_scoreboard;
     coverpoint cov_slots {bins count[] = {[0 : 7]};}
   endgroup
 
+  // Acquisition outcomes: hand-off or failure cause, with or without an estimate
+  int cov_acq_outcome;
+  bit cov_acq_valid;
+
+  covergroup cg_acq;
+    coverpoint cov_acq_outcome {
+      bins handoff = {0};
+      bins deadline = {1};
+      bins magnitude = {2};
+      bins sector_end = {3};
+    }
+    coverpoint cov_acq_valid;
+  endgroup
+
   function new(virtual ous_sys_if sys_vif, virtual ous_adc_if adc_vif, virtual ous_gate_if gate_vif,
                virtual ous_apb_if apb_vif, virtual ous_axis_if axis_vif);
     this.sys_vif = sys_vif;
@@ -83,6 +99,7 @@ class ous_scoreboard;
     cg_close = new();
     cg_last = new();
     cg_slots = new();
+    cg_acq = new();
     nco = new();
     rx_now = new();
     sync1 = 1'b0;
@@ -102,6 +119,8 @@ class ous_scoreboard;
     miss_events = 0;
     hold_events = 0;
     sat_events = 0;
+    acq_events = 0;
+    acq_fail_events = 0;
     foreach (slot_histogram[i]) slot_histogram[i] = 0;
     last_flag_cycle = 0;
   endfunction
@@ -208,7 +227,7 @@ class ous_scoreboard;
     b.sf = dp.out_sf;
     b.sync_found = dp.out_sync_found;
     b.sync_miss = dp.out_sync_miss;
-    b.acq_fail = 1'b0;
+    b.acq_fail = dp.out_acq_fail;
     if (b.sf[OUS_SF_ACTIVE]) begin
       cov_slots = b.cnt;
       cg_slots.sample();
@@ -227,6 +246,22 @@ class ous_scoreboard;
     if (dp.ev_hold) begin
       hold_events++;
       ctl.set_status(OUS_ST_HOLD);
+    end
+    if (dp.ev_acq_fail) begin
+      acq_fail_events++;
+      ctl.set_status(OUS_ST_ACQ_FAIL);
+    end
+    if (dp.ev_acq_write) begin
+      acq_events++;
+      ctl.acq_step  = dp.ev_acq_step;
+      ctl.acq_phase = dp.ev_acq_phase;
+      ctl.acq_mag   = dp.ev_acq_mag;
+      cov_acq_valid = dp.ev_acq_step[OUS_AS_VALID];
+      if (dp.ev_acq_step[OUS_AS_FAIL_DEADLINE]) cov_acq_outcome = 1;
+      else if (dp.ev_acq_step[OUS_AS_FAIL_MAG]) cov_acq_outcome = 2;
+      else if (dp.ev_acq_step[OUS_AS_FAIL_END]) cov_acq_outcome = 3;
+      else cov_acq_outcome = 0;
+      cg_acq.sample();
     end
     if (dp.ev_step_sat) begin
       sat_events++;

@@ -63,6 +63,7 @@ module ous_tb_top;
     bit known;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("PRINT_LIMIT=%d", ous_report::print_limit));
     env = new(sys, adc, gate, apb, axis, longint'(seed));
     tests = new(env);
     env.sb.strict_reset = (test_name == "reset_mid" || test_name == "random_init");
@@ -79,6 +80,8 @@ module ous_tb_top;
     $display("STATS %s: %0d marks, %0d misses, %0d hold beats, %0d step clamps, %0d zone errors",
              test_name, env.sb.found_events, env.sb.miss_events, env.sb.hold_events,
              env.sb.sat_events, env.sb.ctl.zone_errors);
+    $display("STATS %s: %0d acquisitions decided, %0d failed", test_name, env.sb.acq_events,
+             env.sb.acq_fail_events);
     if (ous_report::errors == 0) begin
       $display("PASS %s seed %0d", test_name, seed);
       $finish;

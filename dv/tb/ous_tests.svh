@@ -31,6 +31,7 @@ class ous_tests;
   localparam bit [23:0] STEP_125 = 24'h500000;
   localparam bit [23:0] STEP_200 = 24'h800000;
   localparam bit [23:0] STEP_333 = 24'hD51EB8;
+  localparam bit [23:0] STEP_350 = 24'hE00000;
   localparam bit [31:0] MARK = 32'hB38F_0E5A;
 
   ous_env env;
@@ -64,6 +65,9 @@ class ous_tests;
     env.regs.read(OUS_REG_SYNC_INDEX, v);
     env.regs.read(OUS_REG_SYNC_TIME, v);
     env.regs.read(OUS_REG_NCO_STEP, v);
+    env.regs.read(OUS_REG_ACQ_STEP, v);
+    env.regs.read(OUS_REG_ACQ_PHASE, v);
+    env.regs.read(OUS_REG_ACQ_MAG, v);
     env.regs.read(OUS_REG_SEQ_STATUS, v);
     env.regs.clear_status();
     checks++;
@@ -88,10 +92,13 @@ class ous_tests;
     install_zone(zone, cfg);
   endtask
 
-  task readback_zone(int zone, bit [23:0] step, int handoff, int kp0 = -1);
+  // Readback zone in acquisition mode, or closing the loop at `handoff`
+  // bauds with no acquisition when `bypass` is set
+  task readback_zone(int zone, bit [23:0] step, int handoff, int kp0 = -1, bit bypass = 1'b0);
     ous_zone_cfg cfg;
     cfg = new();
-    cfg.readback(step, env.channel.pw50_centi, 16'(handoff));
+    if (bypass) cfg.readback_bypass(step, env.channel.pw50_centi, 16'(handoff));
+    else cfg.readback(step, env.channel.pw50_centi, 16'(handoff));
     if (kp0 >= 0) begin
       cfg.kp[0] = 5'(kp0);
       cfg.gear1 = 16'hFFFF;
@@ -147,7 +154,7 @@ class ous_tests;
     bit [31:0] v;
     bit [31:0] data;
     bit [11:0] rw[5];
-    bit [11:0] ro[10];
+    bit [11:0] ro[13];
     bit [11:0] addr;
     bit slverr;
     int zone;
@@ -169,11 +176,14 @@ class ous_tests;
         OUS_REG_SYNC_TIME,
         OUS_REG_SECTOR_INFO,
         OUS_REG_SECTOR_COUNT,
-        OUS_REG_NCO_STEP
+        OUS_REG_NCO_STEP,
+        OUS_REG_ACQ_STEP,
+        OUS_REG_ACQ_PHASE,
+        OUS_REG_ACQ_MAG
     };
 
     // Reset values
-    for (addr = 12'h000; addr < 12'h058; addr += 12'h4) env.regs.read(addr, v);
+    for (addr = 12'h000; addr < 12'h060; addr += 12'h4) env.regs.read(addr, v);
     env.regs.read(OUS_REG_ID, v);
     expect_equal(v, OUS_ID_VALUE, "ID");
 
@@ -199,7 +209,7 @@ class ous_tests;
       env.apb.access(1'b1, addr, $urandom(), 4'hF, v, slverr);
     end
     repeat (6) begin
-      addr = 12'($urandom_range(12'h054, 12'h7FC)) & 12'hFFC;
+      addr = 12'($urandom_range(12'h060, 12'h7FC)) & 12'hFFC;
       env.apb.access(1'b0, addr, 0, 0, v, slverr);
       expect_true(slverr, $sformatf("no PSLVERR on unmapped 0x%03h", addr));
     end
@@ -465,15 +475,15 @@ class ous_tests;
   endtask
 
   // ---------------------------------------------------------------------
-  // Normal readback sectors in acquisition bypass
+  // Normal readback sectors, in acquisition mode or in bypass
 
-  task osr_sectors(int osr_milli, int count);
+  task osr_sectors(int osr_milli, int count, bit bypass = 1'b0);
     bit [31:0] info;
     bit [31:0] status;
     env.channel.osr_milli = osr_milli;
     env.channel.data_bits = 320;
     env.channel.freq_ppm  = 300;
-    readback_zone(1, step_of(osr_milli), 24);
+    readback_zone(1, step_of(osr_milli), 24, -1, bypass);
     env.select_zone(1);
     env.regs.set_sync(env.channel.sync_pattern, 1'b1, 5, 100, 200);
     env.regs.write(OUS_REG_IRQ_EN, 32'h3FF);
@@ -1171,7 +1181,7 @@ class ous_tests;
     env.channel.osr_milli = 3330;
     env.channel.data_bits = 384;
     env.channel.freq_ppm  = 2000;
-    readback_zone(0, STEP_333, 8, 0);
+    readback_zone(0, STEP_333, 8, 0, 1'b1);
     env.select_zone(0);
     env.sink.set_random(100);
     n = env.sb.rx.size();
@@ -1346,6 +1356,8 @@ class ous_tests;
     expect_true(env.sb.rx.size() == 8, "eight sectors received");
   endtask
 
+  `include "ous_tests_acq.svh"
+
   // ---------------------------------------------------------------------
 
   task run(string test_name, output bit known);
@@ -1358,7 +1370,7 @@ class ous_tests;
       "sync_window": t_sync_window();
       "sync_end": t_sync_end();
       "osr125": osr_sectors(1250, 3);
-      "osr200": osr_sectors(2000, 3);
+      "osr200": osr_sectors(2000, 3, 1'b1);
       "osr333": osr_sectors(3330, 3);
       "osr_switch": t_osr_switch();
       "conflicts": t_conflicts();
@@ -1376,6 +1388,15 @@ class ous_tests;
       "step_sat": t_step_sat();
       "weak_sector": t_weak_sector();
       "gain_limits": t_gain_limits();
+      "acq_latency": t_acq_latency();
+      "acq_jump": t_acq_jump();
+      "acq_hold": t_acq_hold();
+      "acq_asperity": t_acq_asperity();
+      "acq_gap": t_acq_gap();
+      "acq_half": t_acq_half();
+      "acq_none": t_acq_none();
+      "acq_short": t_acq_short();
+      "acq_fields": t_acq_fields();
       default: known = 1'b0;
     endcase
   endtask

@@ -23,6 +23,13 @@ class ous_zone_cfg;
   bit [15:0] gear2;
   bit [15:0] handoff;
   bit bypass;
+  bit [7:0] acq_settle;
+  bit [7:0] acq_window;
+  bit [1:0] acq_block;
+  bit [3:0] acq_lag;
+  bit [15:0] acq_deadline;
+  bit [15:0] acq_dmin;
+  bit [15:0] acq_ref;
   bit [31:0] reserved[OUS_ZONE_WORDS];
 
   constraint c_step {step inside {[OUS_STEP_MIN : 24'hD55555]};}
@@ -60,6 +67,26 @@ class ous_zone_cfg;
     gear2   = 16'd256;
     handoff = 16'hFFFF;
     bypass  = 1'b1;
+    acq_settle = 8'd16;
+    acq_window = 8'd96;
+    acq_block = 2'd2;
+    acq_lag = 4'd3;
+    acq_deadline = 16'd160;
+    acq_dmin = 16'd0;
+    acq_ref = reference_phase();
+  endfunction
+
+  // Acquisition mode with a window of `window` bauds in blocks of 4 << block
+  function void acquisition(int settle, int window, int block, int lag, int deadline,
+                            int dmin = 0);
+    bypass = 1'b0;
+    acq_settle = 8'(settle);
+    acq_window = 8'(window);
+    acq_block = 2'(block);
+    acq_lag = 4'(lag);
+    acq_deadline = 16'(deadline);
+    acq_dmin = 16'(dmin);
+    acq_ref = reference_phase();
   endfunction
 
   // A zone for the Lorentzian channel, loop closed after handoff bauds
@@ -86,13 +113,30 @@ class ous_zone_cfg;
     gear1 = 16'd96;
     gear2 = 16'd320;
     handoff = handoff_baud;
+    acquisition(16, 96, 2, 3, 160);
   endfunction
 
+  // The same zone closing the loop at `handoff` bauds with no acquisition
+  function void readback_bypass(bit [23:0] s, int unsigned pw50_centi, bit [15:0] handoff_baud);
+    readback(s, pw50_centi, handoff_baud);
+    bypass = 1'b1;
+  endfunction
+
+  // Phase of the preamble at a correct instant: half a quarter turn plus
+  // the target's phase at the preamble frequency, in 2^-16 quarter turn
+  function bit [15:0] reference_phase();
+    real turns;
+    turns = 0.5 + 2.0 / 3.14159265358979 * $atan2(-real'(g1), real'(g0) - real'(g2));
+    turns = turns - $floor(turns);
+    return 16'($rtoi($floor(turns * 65536.0 + 0.5)) % 65536);
+  endfunction
+
+  // round(2^46 / S), the baud per sample that acquisition counts with
   function bit [23:0] reciprocal(bit [23:0] s);
-    real r;
-    r = 4194304.0 / real'(s) * 16777216.0;
-    if (r > 16777215.0) r = 16777215.0;
-    return 24'($rtoi(r));
+    longint r;
+    r = ((longint'(1) <<< 46) + longint'(s) / 2) / longint'(s);
+    if (r > 64'hFF_FFFF) r = 64'hFF_FFFF;
+    return 24'(r);
   endfunction
 
   function bit [31:0] word(int w);
@@ -133,9 +177,17 @@ class ous_zone_cfg;
         v[OUS_ZF_HANDOFF_LSB+:16] = handoff;
         v[OUS_ZF_BYPASS] = bypass;
       end
-      OUS_ZW_ACQ_WIN: v = 32'h0002_3008;
-      OUS_ZW_ACQ_LIMIT: v = 32'h0100_0200;
-      OUS_ZW_ACQ_REF: v = 32'h0000_2000;
+      OUS_ZW_ACQ_WIN: begin
+        v[OUS_ZF_SETTLE_LSB+:8] = acq_settle;
+        v[OUS_ZF_WINDOW_LSB+:8] = acq_window;
+        v[OUS_ZF_BLOCK_LSB+:2] = acq_block;
+        v[OUS_ZF_LAG_LSB+:4] = acq_lag;
+      end
+      OUS_ZW_ACQ_LIMIT: begin
+        v[OUS_ZF_DEADLINE_LSB+:16] = acq_deadline;
+        v[OUS_ZF_DMIN_LSB+:16] = acq_dmin;
+      end
+      OUS_ZW_ACQ_REF: v[15:0] = acq_ref;
       OUS_ZW_OFFSET: v = '0;
       default:
       if (w >= OUS_ZW_FSE_TAP0 && w < OUS_ZW_FSE_TAP0 + 8) begin

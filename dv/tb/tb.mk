@@ -12,7 +12,9 @@ TB_JOBS ?= 2
 TB_RUNS := regs:1 zero_phase:2 seven:3 sync_window:4 sync_end:5 osr125:6 osr200:7 osr333:8 \
 	osr_switch:9 conflicts:10 backpressure:11 long_stall:12 close_lost:13 reset_mid:14 \
 	phase_clamp:15 loop_latency:16 random:17 random:18 seq_stress:1 seq_stress:2 \
-	seq_stress:3 copy_edges:19 hold:20 step_sat:21 weak_sector:22 gain_limits:23
+	seq_stress:3 copy_edges:19 hold:20 step_sat:21 weak_sector:22 gain_limits:23 \
+	acq_latency:41 acq_jump:42 acq_hold:43 acq_asperity:44 acq_gap:45 acq_half:46 acq_none:47 \
+	acq_short:48 acq_fields:49
 TB_RAND_RUNS := random_init:31 random_init:40
 
 # One run: prints its verdict line and leaves a log

@@ -3,6 +3,8 @@
 `ifndef OUS_BEAT_SVH
 `define OUS_BEAT_SVH
 
+typedef class ous_acq_sector;
+
 class ous_beat;
   longint index;
 
@@ -49,6 +51,14 @@ class ous_beat;
   longint loop_adjust;
   longint loop_dstep;
 
+  // Acquisition: its sector, and the decision made for this NCO beat
+  ous_acq_sector acq;
+  bit acq_release;
+  bit acq_handoff;
+  longint acq_jump;
+  longint acq_step;
+  bit acq_fail;
+
   // Sync verdict, set on the end beat
   bit sync_found;
   bit sync_miss;
@@ -94,6 +104,12 @@ class ous_beat;
     gear = 0;
     loop_adjust = 0;
     loop_dstep = 0;
+    acq = null;
+    acq_release = 0;
+    acq_handoff = 0;
+    acq_jump = 0;
+    acq_step = 0;
+    acq_fail = 0;
     sync_found = 0;
     sync_miss = 0;
   endfunction

@@ -12,6 +12,8 @@ class ous_dp_model;
   // Cycle in which each unit takes beat b, counted from the cycle of beat b
   localparam longint AtFe = longint'(OUS_LAT_CTL);
   localparam longint AtFse = longint'(OUS_LAT_FE);
+  localparam longint AtAcq = longint'(OUS_LAT_FE) + longint'(OUS_LAT_FSE);
+  localparam longint AtAcqOut = AtAcq + longint'(OUS_LAT_ACQ);
   localparam longint AtNco = longint'(OUS_LAT_NCO);
   localparam longint AtTl = AtNco + longint'(OUS_LAT_ITP);
   localparam longint AtSm = AtTl + longint'(OUS_LAT_TL);
@@ -19,6 +21,7 @@ class ous_dp_model;
 
   ous_fe_model fe;
   ous_fse_model fse;
+  ous_acq_model acq;
   ous_itp_model itp;
   ous_tl_model tl;
   ous_sm_model sm;
@@ -33,6 +36,7 @@ class ous_dp_model;
   bit [3:0] out_sf;
   bit out_sync_found;
   bit out_sync_miss;
+  bit out_acq_fail;
 
   // Register file events of the last cycle
   bit ev_found;
@@ -42,6 +46,13 @@ class ous_dp_model;
   bit ev_hold;
   bit ev_step_sat;
   bit [23:0] step;
+
+  // Acquisition outcome written to the registers in the last cycle
+  bit ev_acq_write;
+  bit ev_acq_fail;
+  bit [31:0] ev_acq_step;
+  bit [31:0] ev_acq_phase;
+  bit [31:0] ev_acq_mag;
 
   // Observability of the beat on the bus
   longint out_beat;
@@ -68,6 +79,7 @@ class ous_dp_model;
   function new();
     fe  = new();
     fse = new();
+    acq = new();
     itp = new();
     tl  = new();
     sm  = new();
@@ -78,6 +90,7 @@ class ous_dp_model;
   function void reset();
     fe.reset();
     fse.reset();
+    acq.reset();
     itp.reset();
     tl.reset();
     sm.reset();
@@ -105,6 +118,7 @@ class ous_dp_model;
     out_sf = '0;
     out_sync_found = 0;
     out_sync_miss = 0;
+    out_acq_fail = 0;
     for (int j = 0; j < OUS_SLOTS; j++) begin
       out_sample[j] = '0;
       out_bit[j] = 0;
@@ -126,6 +140,11 @@ class ous_dp_model;
     ev_miss = 0;
     ev_hold = 0;
     ev_step_sat = 0;
+    ev_acq_write = 0;
+    ev_acq_fail = 0;
+    ev_acq_step = '0;
+    ev_acq_phase = '0;
+    ev_acq_mag = '0;
     nco_beat = -1;
     nco_phase = 0;
     nco_step = 0;
@@ -160,6 +179,10 @@ class ous_dp_model;
     if (beat.is_capture()) fse.capture(stage);
     fse.process(beat);
 
+    // Acquisition on the equalizer output
+    beat = beat_at(c - AtAcq);
+    acq.process(beat, stage);
+
     // NCO and interpolators
     beat = beat_at(c - AtNco);
     if (beat.is_capture()) itp.capture(stage);
@@ -183,6 +206,15 @@ class ous_dp_model;
     nco_carry = beat.nco_carry;
     nco_loop_applied = beat.loop_applied;
 
+    // Acquisition decision for the NCO beat of the next cycle
+    beat = beat_at(c - AtAcqOut);
+    acq.decide(beat);
+    ev_acq_write = acq.ev_write;
+    ev_acq_fail = acq.ev_fail;
+    ev_acq_step = acq.ev_step;
+    ev_acq_phase = acq.ev_phase;
+    ev_acq_mag = acq.ev_mag;
+
     // Slicer, detector and loop filter
     beat = beat_at(c - AtTl);
     if (beat.is_capture()) tl.capture(stage);
@@ -204,6 +236,7 @@ class ous_dp_model;
     out_sf = beat.sf;
     out_sync_found = beat.sync_found;
     out_sync_miss = beat.sync_miss;
+    out_acq_fail = beat.acq_fail;
     out_hold = beat.hold;
     out_bidx = beat.bidx;
     out_sidx = beat.sidx;
@@ -222,11 +255,6 @@ class ous_dp_model;
     end
 
     cycle_count = c + 1;
-  endfunction
-
-  // A sector started in acquisition mode, which this model leaves open loop
-  function bit acquisition_unmodelled();
-    return itp.acq_unmodelled;
   endfunction
 endclass
 

@@ -21,8 +21,9 @@ class ous_itp_model;
   int sidx;
   bit track_latch;
 
-  // Set when a sector starts in acquisition mode, which the model does not cover
-  bit acq_unmodelled;
+  // The sector's acquisition, and the beat of its hand-off
+  ous_acq_sector acq;
+  longint handoff_beat;
 
   function new();
     reset();
@@ -38,13 +39,13 @@ class ous_itp_model;
     bidx = 0;
     sidx = 0;
     track_latch = 0;
-    acq_unmodelled = 0;
+    acq = null;
+    handoff_beat = -1;
   endfunction
 
   function void capture(bit [31:0] stage[OUS_ZONE_WORDS]);
     zone_step = stage[OUS_ZW_STEP];
     acq_mode  = stage[OUS_ZW_ACQ_MODE];
-    if (!acq_mode[OUS_ZF_BYPASS]) acq_unmodelled = 1;
   endfunction
 
   // Cubic Lagrange interpolator in Farrow form
@@ -111,23 +112,33 @@ class ous_itp_model;
       bidx = 0;
       sidx = 0;
       track_latch = 0;
+      acq = beat.acq;
+      handoff_beat = -1;
+      if (acq != null) acq.start_phase = phase;
     end
     step_load = loaded_step(load_clamped);
     step_used = start ? step_load : step;
 
-    // Tracking in acquisition-bypass mode
+    // Tracking in acquisition-bypass mode; with acquisition, from the beat
+    // after the hand-off or the failure
     handoff = ous_field(acq_mode, OUS_ZF_HANDOFF_LSB, OUS_BIDX_W);
     if (beat.is_active() && acq_mode[OUS_ZF_BYPASS] && (track_latch || longint'(bidx) >= handoff)) begin
       track_latch = 1;
     end
     beat.track = beat.is_active() && track_latch;
 
-    // Loop result of beat t-9, and the carry, only on active beats after the start beat
+    // Loop result of beat t-9, and the carry, only on active beats after the start beat.
+    // The hand-off beat takes the jump in place of a loop result.
     beat.loop_applied = acting && !beat.hold && loop_source.track && !loop_source.hold &&
-                        (loop_source.epoch == epoch);
+                        (loop_source.epoch == epoch) && !beat.acq_handoff;
     adjust = beat.loop_applied ? loop_source.loop_adjust : 0;
     dstep = beat.loop_applied ? loop_source.loop_dstep : 0;
+    if (acting && beat.acq_handoff) adjust = beat.acq_jump;
     carry_used = acting ? carry : 0;
+    if (acq != null && beat.loop_applied) begin
+      if (handoff_beat < 0 || loop_source.index <= handoff_beat) acq.applied_before_jump++;
+      else acq.applied_after_jump++;
+    end
 
     // Instants of the beat
     count = 0;
@@ -175,6 +186,8 @@ class ous_itp_model;
       clamped = load_clamped;
     end else if (beat.hold) begin
       step_next = step;
+    end else if (beat.acq_handoff) begin
+      step_next = beat.acq_step;
     end else if (beat.is_active()) begin
       step_next = step + dstep;
       if (step_next < longint'(OUS_STEP_MIN)) begin
@@ -198,6 +211,13 @@ class ous_itp_model;
     phase = phase_next;
     carry = ous_sat(v - phase_next, OUS_CARRY_W);
     step = step_next;
+
+    // Zero-phase start on the hand-off; tracking after any release
+    if (beat.acq_handoff) begin
+      epoch = (epoch + 1) % (1 << OUS_EPOCH_W);
+      handoff_beat = beat.index;
+    end
+    if (beat.acq_release && beat.is_active()) track_latch = 1;
     if (beat.is_active()) bidx = (bidx + int'(beat.slot_cnt)) % (1 << OUS_BIDX_W);
     sidx = (sidx + OUS_LANES) % (1 << OUS_SIDX_W);
     return clamped;

@@ -75,6 +75,8 @@ class ous_tl_model;
       beat.slot_sample[j] = int'(ous_sat(ous_round(longint'(z), 2), OUS_STREAM_W));
       if (have_previous && epoch_previous == beat.epoch) begin
         error_sum += longint'(z) * d_previous - longint'(z_previous) * d;
+      end else if (have_previous && beat.acq != null) begin
+        beat.acq.straddle_pairs++;
       end
       a2 = a1;
       a1 = a;

@@ -1225,6 +1225,130 @@ module tb_model_selftest;
     check(long_bad == 0, "detectors: a dropout longer than 255 beats stays flagged");
   endfunction
 
+  // Acquisition zone on the identity path: settle 16, window 96, B = 16, L = 3
+  function void set_acq_zone(longint zone_step, int deadline, int dmin);
+    set_zone(zone_step, 0, 8, 14);
+    stage[OUS_ZW_ACQ_MODE] = '0;
+    stage[OUS_ZW_RSTEP] = 32'(((longint'(1) <<< 46) + zone_step / 2) / zone_step);
+    stage[OUS_ZW_ACQ_WIN] = 32'(16 | (96 << 8) | (2 << 16) | (3 << 18));
+    stage[OUS_ZW_ACQ_LIMIT] = 32'(deadline | (dmin << 16));
+    stage[OUS_ZW_ACQ_REF] = 32'h8000;
+  endfunction
+
+  // CORDIC angle and gain against real arithmetic, on vectors of every size
+  function void test_acq_cordic();
+    longint x;
+    longint y;
+    longint x_out;
+    int angle;
+    int shift;
+    int worst;
+    int bad_gain;
+    real want;
+    real error;
+    real gain;
+    worst = 0;
+    bad_gain = 0;
+    for (int n = 0; n < 2000; n++) begin
+      x = longint'($urandom()) - longint'(32'h8000_0000);
+      y = longint'($urandom()) - longint'(32'h8000_0000);
+      x = x >>> $urandom_range(31);
+      y = y >>> $urandom_range(31);
+      if (n < 4) begin
+        x = (n % 2 == 0) ? -longint'(1) <<< 38 : 5;
+        y = (n < 2) ? 0 : -3;
+      end
+      if (x == 0 && y == 0) continue;
+      ous_acq_model::cordic(x, y, angle, x_out, shift);
+      want = $atan2(real'(y), real'(x)) / (2.0 * 3.14159265358979) * 65536.0;
+      error = real'(angle) - want;
+      if (error > 32768.0) error -= 65536.0;
+      if (error < -32768.0) error += 65536.0;
+      if (error < 0.0) error = -error;
+      if ($rtoi(error) > worst && $sqrt(real'(x) * real'(x) + real'(y) * real'(y)) > 4096.0)
+        worst = $rtoi(error);
+      gain = real'(x_out) * $pow(2.0, real'(shift)) /
+          $sqrt(real'(x) * real'(x) + real'(y) * real'(y));
+      if ($sqrt(real'(x) * real'(x) + real'(y) * real'(y)) > 65536.0 && (gain < 1.64 || gain > 1.655))
+        bad_gain++;
+    end
+    check(worst <= 8, $sformatf("acquisition CORDIC: angle error %0d units of 2^-16 turn", worst));
+    check(bad_gain == 0, $sformatf("acquisition CORDIC: %0d magnitudes off the gain", bad_gain));
+  endfunction
+
+  // Clean preamble tones at a frequency offset: the step estimate, the jump
+  // against the known phase, and the three failures
+  function void acq_tone_sector(longint zone_step, real ppm, real offset, int beats,
+                                output ous_acq_sector result);
+    real spb;
+    real x;
+    real p0;
+    int sample[8];
+    int count;
+    count = model.acq.sectors.size();
+    spb = real'(zone_step) / real'(longint'(1) <<< OUS_FRAC_W) * (1.0 + ppm * 1.0e-6);
+    p0 = real'(model.itp.phase) / real'(longint'(1) <<< OUS_FRAC_W);
+    for (int c = 0; c < beats + 60; c++) begin
+      for (int i = 0; i < 8; i++) begin
+        // Peaks at the bit boundaries of the 2T pattern, so bit centres sit at 45 degrees
+        x = 20.0 * $cos(2.0 * 3.14159265358979 * (real'(8 * (c - 27) + i) - p0 - (offset - 0.5) *
+                                                   spb) / (4.0 * spb));
+        sample[i] = $rtoi($floor(x + 0.5));
+      end
+      run_cycle(pack(sample), c >= 27 && c < 27 + beats, 0);
+    end
+    result = (model.acq.sectors.size() > count) ? model.acq.sectors[count] : null;
+  endfunction
+
+  function void test_acquisition();
+    ous_acq_sector r;
+    real ppm[4];
+    longint steps[4];
+    real error;
+    real step_error;
+    real spb_true;
+    real want;
+    ppm = '{2500.0, -2500.0, 1000.0, 0.0};
+    steps = '{longint'(24'h500000), longint'(24'h800000), longint'(24'hD51EB8), longint'(24'h666666)};
+    foreach (ppm[n]) begin
+      reset_all();
+      set_acq_zone(steps[n], 200, 1);
+      for (int c = 0; c < 30; c++) run_cycle(constant_adc(0), 0, 0);
+      acq_tone_sector(steps[n], ppm[n], 0.2, 80, r);
+      check(r != null && r.handoff, $sformatf("acquisition: tone %0.0f ppm hands off", ppm[n]));
+      if (r == null || !r.handoff) continue;
+      step_error = (real'(r.step_estimate) / (real'(steps[n]) * (1.0 + ppm[n] * 1.0e-6)) - 1.0) *
+          1.0e6;
+      check(step_error < 60.0 && step_error > -60.0, $sformatf(
+            "acquisition: step estimate %0.1f ppm off at %0.0f ppm", step_error, ppm[n]));
+      // The bit centres drift from the zone-step instants by the offset at every baud
+      spb_true = real'(steps[n]) * (1.0 + ppm[n] * 1.0e-6);
+      want = (0.2 * spb_true + real'(r.handoff_bidx) * (spb_true - real'(steps[n]))) / spb_true;
+      want = want - $floor(want + 0.5);
+      error = real'(r.jump) / spb_true - want;
+      check(error < 0.03 && error > -0.03, $sformatf(
+            "acquisition: jump %0.4f T where the tone needs %0.4f T at %0.0f ppm",
+            real'(r.jump) / spb_true, want, ppm[n]));
+      check(r.pairs == 3 && r.accepted == 6 && r.block_end == 5, "acquisition: window of six blocks");
+    end
+
+    // Silence fails on the magnitude, a short sector at its end, a late window at the deadline
+    reset_all();
+    set_acq_zone(longint'(24'h800000), 200, 1);
+    for (int c = 0; c < 120; c++) run_cycle(constant_adc(0), c >= 10 && c < 80, 0);
+    r = model.acq.sectors[$];
+    check(r.fail && r.fail_cause == 2 && r.reg_step[OUS_AS_FAIL_MAG],
+          "acquisition: silence fails on the magnitude");
+    for (int c = 0; c < 60; c++) run_cycle(constant_adc(0), c >= 10 && c < 20, 0);
+    r = model.acq.sectors[$];
+    check(r.fail && r.fail_cause == 3 && r.reg_step[OUS_AS_FAIL_END] && !r.reg_step[OUS_AS_VALID],
+          "acquisition: a short sector fails at its end");
+    set_acq_zone(longint'(24'h800000), 100, 1);
+    acq_tone_sector(longint'(24'h800000), 0.0, 0.0, 60, r);
+    check(r != null && r.fail && r.fail_cause == 1 && r.reg_step[OUS_AS_FAIL_DEADLINE],
+          "acquisition: a deadline before the window end fails");
+  endfunction
+
   initial begin
     model  = new();
     passed = 0;
@@ -1253,6 +1377,8 @@ module tb_model_selftest;
     test_sync_wrap();
     test_gain_load_gap();
     test_detectors_across_start();
+    test_acq_cordic();
+    test_acquisition();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");
     $finish;

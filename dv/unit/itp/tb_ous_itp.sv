@@ -52,6 +52,10 @@ module tb_ous_itp #(
       .tl_loop_adj  (tl_loop_adj),
       .tl_loop_dstep(tl_loop_dstep),
       .tl_loop_epoch(tl_loop_epoch),
+      .acq_handoff  (1'b0),
+      .acq_release  (1'b0),
+      .acq_jump     (26'd0),
+      .acq_step     (24'd0),
       .itp_slot_cnt (itp_slot_cnt),
       .itp_slot_data(itp_slot_data),
       .itp_slot_lane(itp_slot_lane),
@@ -63,6 +67,7 @@ module tb_ous_itp #(
       .itp_sf       (itp_sf),
       .itp_hold     (itp_hold),
       .itp_step     (itp_step),
+      .itp_start_phase(),
       .itp_step_sat (itp_step_sat)
   );
 
