@@ -154,6 +154,9 @@ LMS_SNAP      0x060  RW     equalizer tap snapshot control (below)
 LMS_TAP       0x080  RO     reader 0 tap snapshot, word i at 0x080+4i
 LMS_TAP1      0x0A0  RO     reader 1 tap snapshot, word i at 0x0A0+4i
                             (``ous_2r`` only)
+ACQ_STEP      0x054  RO     acquisition step estimate and outcome (below)
+ACQ_PHASE     0x058  RO     acquisition phase jump (below)
+ACQ_MAG       0x05C  RO     acquisition magnitude and counts (below)
 zone table    0x800  RW     shadow bank of zone z, word w at 0x800+128z+4w
 ============= ====== ====== ==================================================
 
@@ -171,7 +174,8 @@ bit name        set when
 0   SECTOR_DONE a TLAST beat is written into the FIFO
 1   SYNC_FOUND  a sync mark is accepted
 2   SYNC_MISS   a sector ends or its window closes with no mark
-3   ACQ_FAIL    acquisition fails
+3   ACQ_FAIL    acquisition fails: deadline, low ``|D|`` or sector end
+                before the hand-off
 4   ZONE_ERR    a read gate rises on a stale, loading or invalid zone
 5   OVERFLOW    a due beat or close meets a full FIFO
 6   CLOSE_LOST  a close is lost because 255 are already pending
@@ -266,7 +270,8 @@ SYNC_TIME
 STATUS.SYNC_MISS    end beat ``e`` with no mark, or the    ``e + 36`` or
                     ADC beat ``b`` whose slots reach the   ``b + 36``
                     window's last baud with no mark
-STATUS.ACQ_FAIL     never set in this build
+STATUS.ACQ_FAIL     acquisition fails on ADC beat ``t``   ``t + 27``
+                    (datapath specification)
 STATUS.ZONE_ERR     zone-error rise                        ``r + 1``
 STATUS.OVERFLOW     due beat completed by ADC beat ``b``,  ``b + 38`` or
                     or the close of end beat ``e``, meets  ``e + 38``
@@ -318,6 +323,34 @@ events of the next sector (HOLD from ``r + 4``, SYNC_FOUND, SYNC_INDEX and
 SYNC_TIME from ``r + 36`` of that sector), and SECTOR_INFO holds the last
 sector closed, which can be a later one when this sector's close went
 pending.
+The three acquisition registers report what acquisition decided in the
+last sector that ran it (zones without BYPASS). They are written together
+once per such sector, at the end of cycle ``t + 26`` for the beat ``t`` on
+which the sector was released (hand-off or failure) or for its end beat, and
+read the new values from cycle ``t + 27``. That is at least ten cycles
+before the sector's TLAST beat can be written, so software that reads them
+after SECTOR_DONE sees that sector, unless the next sector has already been
+released. The symbols are those of the datapath specification.
+
+========= ======= ===========================================================
+register  bits    field
+========= ======= ===========================================================
+ACQ_STEP  [23:0]  estimated step ``S_a``, 2.22, when the estimate was valid
+          [24]    estimate valid: the beat was at or after the window's end
+          [25]    hand-off made
+          [26]    failure at the deadline
+          [27]    failure on low ``|D|`` (``MAG`` below its minimum)
+          [28]    failure at the sector end
+ACQ_PHASE [31:0]  jump ``J`` in 2^-22 sample, signed, when the estimate was
+                  valid and the beat was ``s + 8`` or later (the value
+                  applied on a hand-off, before the NCO's clamp)
+ACQ_MAG   [15:0]  ``MAG``, about 1.6468 ``|D|`` / 2^16, saturated
+          [22:16] accepted blocks ``N``
+          [28:23] pairs in the window
+========= ======= ===========================================================
+
+Fields of a register whose estimate was not valid read 0, apart from the
+outcome bits.
 
 Zone table
 ----------
@@ -347,8 +380,9 @@ word  name       fields
 15    GEAR       [15:0] first baud of gear 1, [31:16] first baud of gear 2
 16    ACQ_MODE   [15:0] HANDOFF baud for bypass, [16] BYPASS
 17    ACQ_WIN    [7:0] settle bauds, [15:8] window bauds, [17:16] block
-                 (0: 4, 1: 8, 2: 16 bauds), [21:18] lag in blocks
-18    ACQ_LIMIT  [15:0] deadline baud, [31:16] minimum of the magnitude of D
+                 (0: 4, 1: 8, 2 and 3: 16 bauds), [21:18] lag in blocks
+                 (0 acts as 1)
+18    ACQ_LIMIT  [15:0] deadline baud, [31:16] minimum of ``MAG``
 19    ACQ_REF    [15:0] reference phase, 2^-16 of a quarter turn
 20    OFFSET     [8:0] reader 0 and [24:16] reader 1 phase offset, signed,
                  1/64 sample, within -128 to +128

@@ -99,6 +99,7 @@ module ous_tb_top;
     bit known;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("PRINT_LIMIT=%d", ous_report::print_limit));
     env = new(sys, adc, gate, apb, axis, longint'(seed));
     tests = new(env);
     env.start();
@@ -121,6 +122,8 @@ module ous_tb_top;
     if (env.readback_rises.size() > 0)
       $display("MEASURE sync %s seed %0d: %0d of %0d readback sectors found the mark, %0d placed on the NCO",
                test_name, seed, env.readback_found(), env.readback_rises.size(), env.placed_sectors);
+    $display("STATS %s: %0d acquisitions decided, %0d failed", test_name, env.sb.acq_events,
+             env.sb.acq_fail_events);
     if (ous_report::errors == 0) begin
       $display("PASS %s seed %0d", test_name, seed);
       $finish;

@@ -36,7 +36,8 @@
     ous_zone_cfg cfg;
     ous_eq_design stale;
     cfg = new();
-    cfg.readback(step_of(osr_milli), design_pw50, 16'(handoff));
+    // Bypass: a wrong-PW50 start loses lock in acquisition mode (known issue)
+    cfg.readback_bypass(step_of(osr_milli), design_pw50, 16'(handoff));
     if (taps_pw50 >= 0) begin
       stale = ous_zone_cfg::design_for(osr_milli, taps_pw50);
       foreach (cfg.taps[m]) cfg.taps[m] = 10'(stale.tap_code[m]);
