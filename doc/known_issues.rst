@@ -11,31 +11,50 @@ Features not built
 ================================== ============================================
 item                               reason and state
 ================================== ============================================
-acquisition unit (ous_acq)         Not built. Zones run in acquisition-bypass
-                                   mode, where the loop closes from the zone
-                                   step at a programmed baud with no jump. The
-                                   rules the other units depend on are in the
-                                   datapath specification.
 sign-sign LMS in ous_fse           Not built. The taps stay as loaded from the
                                    zone, whatever LMS_EN says.
 ous_2r (second reader, joint       Not built. Its ports and zone fields are
 equalizer, reader offsets)         specified, and ous_itp already builds two
                                    interpolator banks, but the offsets are not
-                                   applied.
+                                   applied. ous_acq combines two readers when
+                                   READERS is 2, but no committed test runs
+                                   that path.
 ================================== ============================================
 
 Missed targets
 --------------
 
-The figures are on the results page, each with the make target that
-measured it. In acquisition-bypass mode at 16 dB input SNR the tracking
-RMS timing error, the cycle slips, the output SNR against the
-floating-point model and the sync fractional phase miss their targets in
-many sectors. The acquisition targets are not measured because acquisition
-is not built. The floating-point model's own output SNR is about 8 dB at
-this input SNR, so decision errors drive the Mueller-Muller detector, and
-the loop gains programmed by the harness are a choice of the harness, not
-part of the design.
+Every requirement target is missed at 16 dB input SNR with acquisition in
+front. The best figure below is from ``make targets-full`` (2,000
+sectors) unless it names another target, and the results page has the
+rest. The block and its Python copy agree bit for bit in every sector, so
+none of these is a datapath fault.
+
+============================ =============================== ==============================================
+target                       best figure                     reason
+============================ =============================== ==============================================
+acquisition phase error,     55.8 % of sectors (1,115),      The Cramer-Rao bound over the longest window
+4 % of T at baud 120 in      median 0.035 T. The first       allowed is 0.042 to 0.056 T at baud 120 (one
+99 % of sectors              attempt, a 96-baud window       standard deviation), 2.7 to 3.6 times what
+                             (``make targets                 99 % of sectors need. Some jumps also wait
+                             TGT_ACQ=8,96,3``), met 52 %     in the NCO's carry (see the weaknesses).
+                             of 48 sectors.
+acquisition frequency error, 11.5 % of sectors (230),        The Cramer-Rao bound is 583 to 787 ppm, 15 to
+100 ppm at baud 120 in 99 %  median 493 ppm. The first       20 times what 99 % of sectors need. The
+of sectors                   attempt met 6 % of 48 sectors.  estimate is close to the bound.
+tracking RMS timing error,   2 of 2,000 sectors; median      Tentative decisions at a model output SNR of
+0.03 T                       0.061 T without a slip          about 8 dB. At 22 dB input SNR the median is
+                                                             0.028 T (``make study-ppm``). A narrower
+                                                             tracking gear is worse (``make study-loop
+                                                             LOOP_SWEEP=narrow``).
+no cycle slips               1,453 of 2,000 sectors without  As above, the detector loses its gain when
+                             a slip                          the decisions fail.
+output SNR within 0.5 dB of  1,254 of 2,000 sectors; median  Slipping sectors, and about 0.2 dB of
+the model                    loss 0.25 dB without a slip     interpolator error at OSR 1.25.
+sync index exact             1,789 of 2,000 sectors          Slips and timing error ahead of the mark.
+sync fractional phase within 612 of 2,000 sectors, median    The timing error at the mark.
+1/32 T                       0.051 T
+============================ =============================== ==============================================
 
 Checks not run
 --------------
@@ -64,7 +83,9 @@ Weaknesses
 - Register values set by internal events (STATUS, SEQ_STATUS, SYNC_INDEX,
   SYNC_TIME, SECTOR_INFO, SECTOR_COUNT, NCO_STEP) and ``irq`` are compared
   by the top-level scoreboard within a window of 4 cycles, because the
-  specification does not fix their timing at the ports.
+  specification does not fix their timing at the ports. ACQ_STEP,
+  ACQ_PHASE and ACQ_MAG are compared within the same window, although the
+  datapath specification gives the cycle they are written in.
 - With the readback zone settings of the top-level tests the Lorentzian
   sectors rarely find the sync mark, so SYNC_FOUND is exercised by the
   tests with NRZ input.
@@ -79,3 +100,34 @@ Weaknesses
 - A beat dropped only because a close was pending does not drop the rest
   of its sector, so such a sector can have a hole in the middle. It is
   marked bad.
+- A negative phase jump at the hand-off, or any negative adjustment, that
+  would put an instant before the start of its beat is held in the NCO's
+  carry until the phase of a later beat leaves room for it. With a step
+  close to 8/n samples for a whole n (OSR 2.00 with no offset, for
+  example) the phase moves little from beat to beat, so the carry can wait
+  for hundreds of bauds. A clean sector at OSR 2.00 was still 0.46 T off
+  at baud 120 although the jump was aimed within 0.032 T
+  (``make targets-selftest``), and 56 sectors of ``make targets-full``
+  were more than 0.02 T from the aim at baud 120. This follows the
+  datapath specification's clamp and carry rule.
+- On clean preambles acquisition leaves up to about 0.03 T and 100 ppm
+  (``make targets-selftest``), a good part of both targets before any
+  noise. On the three clean sectors of the self-test, at OSR 1.25, 2.00
+  and 3.33, the jump was aimed 0.012, 0.032 and 0.006 T from the true
+  instant. The cause has not been traced. The harness takes the reference
+  phase from the target, as the datapath specification gives it.
+- The acquisition unit adds about 35,000 cells (``make synth``), so
+  ``ous_1r`` is near 100,000 cells against the rough 50,000 of the
+  architecture. The lane positions, the lag history and the beat line are
+  the largest register groups.
+- When the jump points before the start of the beat after the hand-off
+  beat (the pre-jump phase ``Q`` plus ``J`` below 0, about one sector in
+  eight when both are spread evenly), the NCO clamps the phase to 0 and
+  holds the rest in its carry. The bauds of that beat, the first tracking
+  beat, are then up to T/2 late, and the correction lands on the beat after
+  it. Its detector sum reaches the loop like any other. The baud count stays
+  right, which a jump of a whole baud forward would not keep.
+- The acquisition unit reads its zone fields in cycles s+6 to s+22 of a
+  sector and relies on the capture lock of ``ous_ctl`` to keep them
+  steady. A bench that drives the unit alone must hold them over that
+  span.

@@ -2,8 +2,9 @@ Measured results
 ================
 
 We measure the timing front end the way the requirements state its targets:
-seeded sectors of Lorentzian readback go through ``ous_1r``, the bench dumps
-the ADC beats and the stream, and a floating-point model replays the same ADC
+seeded sectors of Lorentzian readback go through ``ous_1r`` with acquisition
+in front, the bench dumps the ADC beats, the stream, the registers and the
+instant of every baud, and a floating-point model replays the same ADC
 samples with ideal processing. Every figure below names the make target that
 produced it. A figure that was not measured says so and why.
 
@@ -32,6 +33,8 @@ speed modulation           0.05 % sinusoidal, one period per 4,096 bits,
                            random start phase
 sector                     256-bit 2T preamble (1100 repeating), 32-bit sync
                            mark 0x5A3CF00D, 4,096 random bits, then idle
+start                      equalized bit 0 up to one baud and two samples
+                           ahead of the read gate, at a random phase
 asperities and dropouts    none in these runs
 ========================== =================================================
 
@@ -53,17 +56,30 @@ The harness (``dv/model/ous_sectors.py``) programs one zone per sector.
 - Equalizer and target. The 16 taps and the three-tap target are the joint
   minimum mean-square design for the sector's PW50, OSR and SNR, with a DC
   null in the target (``g0 + g1 + g2 = 0``) and the largest tap at 500/256.
-  The design also gives the equalizer delay, which the model adds to the
-  true bit instants.
-- Step. The zone step is the nominal OSR corrected by the written frequency
-  offset, with a residual error drawn from -100 to +100 ppm. This stands in
-  for the acquisition estimate. The ADC clock offset and the speed
-  modulation are left to the tracking loop.
-- Loop. The loop closes in acquisition-bypass mode at baud 16. The shifts
-  come from the expected detector gain (2T preamble for gears 0 and 1,
-  random data for gear 2). In gears 0 and 1 a phase error shrinks by 1/16
-  per NCO beat, with an integral gain of 1/8 (gear 0) and 1/4 (gear 1) of
-  the square of that. In gear 2 it shrinks by 1/80 per baud, which is
+  The design is solved for decision delays from 2 to 14 samples in steps
+  of 1/8 sample, and the delay with the least error is kept. That delay is
+  the equalizer delay: the taps are chosen so that the equalized readback,
+  sampled at a bit's instant plus the delay, best matches the target, so
+  the model and every timing figure below take the true baud instant as
+  the channel's bit instant plus this delay.
+- Step. The zone step is the nominal OSR, and RSTEP is
+  ``round(2^46 / STEP)``. The written frequency offset (up to 0.25 %) is
+  left to acquisition, and the ADC clock offset and the speed modulation
+  to the loop.
+- Acquisition. A 112-baud window of 16-baud blocks from baud 0 (no
+  settle), paired at a lag of 4 blocks, about half the block count. This
+  is the longest window the datapath specification allows. The deadline
+  is baud 120 and the magnitude floor DMIN is 10. A clean preamble gives a
+  magnitude of 57 at OSR 1.25 and PW50/T 2.0, and more at a higher OSR,
+  while noise alone at 16 dB gave 0 in 20 trials (``make
+  targets-selftest``). The reference phase is computed from the
+  target as the datapath specification gives it. ``TGT_ACQ`` sets other
+  values of settle, window and lag (``make targets TGT_ACQ=8,96,3``).
+- Loop. Tracking starts in gear 0 on the beat after the hand-off. The
+  shifts come from the expected detector gain (2T preamble for gears 0 and
+  1, random data for gear 2). In gears 0 and 1 a phase error shrinks by
+  1/16 per NCO beat, with an integral gain of 1/8 (gear 0) and 1/4 (gear 1)
+  of the square of that. In gear 2 it shrinks by 1/80 per baud, which is
   ``8 / (80 OSR)`` per beat, with an integral gain of 1/4 of the square of
   the per-beat figure. Gear 1 starts at baud 192 and gear 2 at baud 320.
   Each gain is rounded to the nearest power of two. With a PW50/T of 2.1,
@@ -71,19 +87,22 @@ The harness (``dv/model/ous_sectors.py``) programs one zone per sector.
   and (8, 7) at OSR 2.00.
 - Sync mark. Tolerance 6, window from baud 272 for 96 bauds.
 
-Bypass mode has no zero-phase start, and from a random NCO phase the
-Mueller-Muller loop can hang near half a baud for hundreds of bauds. To keep
-that out of the tracking figures, the bench places each sector on the NCO.
-It first runs a one-beat sector with the loop open and the sync window on
-baud 0, so that SYNC_TIME returns the NCO's first instant. While the loop
-stays open the NCO instants then advance by exactly the zone step, and the
-bench puts the ideal instant of bit 0 on one of them. The probe reads the
-phase to 1/64 sample.
+Acquisition bypass stays a harness option (``TGT_BYPASS=1`` on any target
+below). The zones then close the loop at baud 16 with no jump, and the
+zone step carries the written frequency offset with a residual error drawn
+from -100 to +100 ppm, standing in for an estimate.
 
-The bench resets the block ahead of every sector, restarts the channel's
-generator from the sector's seed and erases the channel's history. A
-sector therefore replays exactly from its line in the sector list, whatever
-ran before it, and the seed on the miss list is enough to find it.
+The bench resets the block ahead of every sector. After the reset the NCO
+runs at its reset step of 2.0 samples, so its phase stays 0 and the start
+beat begins at ``P_s = 0``. The channel then starts bit 0 a whole number
+of samples before the read gate, plus a uniform fraction of a sample. The
+whole number is the equalizer delay rounded up, plus one, plus 0 to
+ceil(OSR) - 1 further samples drawn per sector, so the equalized preamble is present from
+baud 0 and the first baud falls at a random phase within the bit. The
+bench also restarts the channel's generator from the sector's seed and
+erases its history, so a sector replays exactly from its line in the
+sector list, whatever ran before it, and the seed on the miss list is
+enough to find it (``make targets-replay TGT_ID=n``).
 
 Figures
 -------
@@ -100,177 +119,343 @@ data bits of a sector, where ``y_k`` is the model's sample or four times the
 stream sample. The SNR loss of a sector is the model's output SNR minus the
 block's.
 
-The stream carries no instants, so bauds are matched to bits through the
-tentative decisions, in windows of 256 bauds. A change of the best match
-between windows is a cycle slip. The timing error of each group of 16 data
-bauds is the least-squares shift that takes the model's samples onto the
-stream samples, in three Newton steps on the model's sinc slope. The RMS
-timing error of a sector is taken over those groups. On the Python copy of
-the datapath, where the instants are known, a static error of 0.05 T was
-read back as 0.045 T to 0.053 T, and no error at all as 0.013 to 0.018 T
-RMS at OSR 1.25 (mostly the cubic interpolator's own error) and at most
-0.005 T at OSR 2.00 and 3.33 (``make targets-selftest``).
+Bauds are matched to bits through the tentative decisions, in windows of
+256 bauds. A change of the best match between windows is a cycle slip.
+
+The timing error is read from the block's own instants. A monitor bound to
+``ous_itp`` (``dv/tb/targets/ous_instant_mon.sv``) records every baud that
+the unit delivers on an active beat, with its baud index, the sample index
+of its beat, its lane and mu, the epoch, the tracking flag and the NCO step.
+The instant of a baud is ``sample index + lane + mu / 64`` samples from lane
+0 of the start beat, which is exactly the point at which the Farrow
+interpolator took it. The monitor's bauds are checked one for one against
+the stream samples. The timing error of a data baud is its instant minus
+the true instant of the bit it was matched to (the channel's bit instant
+plus the equalizer delay), in T, and the RMS timing error of a sector is
+taken over every data baud, so a static offset counts in full. On the
+Python copy of the datapath with the loop open and a known offset of
+0.05 T, this reads back the exact instants less the truncation of mu, by
+0 to 1/64 sample, on every baud (``make targets-selftest``).
+
+As a cross-check ``make targets`` also prints the older estimate, which
+does not use the instants (the full set leaves it out to halve its run
+time). The timing error of each group of 16 data bauds is
+the least-squares shift that takes the model's samples onto the stream
+samples, in three Newton steps on the model's sinc slope, and the RMS is
+taken over the groups. On the Python copy with the loop open it reads a
+static error of 0.05 T as 0.044 T to 0.053 T, and no error at all as 0.013
+to 0.019 T RMS at OSR 1.25 (mostly the cubic interpolator's own error) and
+at most 0.005 T at OSR 2.00 and 3.33 (``make targets-selftest``).
+
+Acquisition is measured at baud 120, the last baud the requirement allows,
+in every sector whose hand-off (the first baud of the new epoch) came by
+then. The phase error is the instant of baud 120 minus the nearest true
+baud instant, in T, because the preamble fixes the phase only modulo one
+baud. The frequency error is the NCO step at baud 120 against the
+channel's local bit period there, in ppm. We read both at baud 120 rather
+than at the hand-off because a jump that would put an instant before the
+start of its beat is held in the NCO's carry and lands on a later beat,
+usually within a few bauds, while the loop's first result arrives only
+nine beats after the hand-off. At baud 120 the NCO therefore still runs
+on acquisition's step and jump alone. A sector
+with ACQ_FAIL set, or without a hand-off by baud 120, misses both targets.
 
 The sync index is exact when SYNC_INDEX equals the last bit of the mark
 plus the baud-to-bit offset of the first data window. The sync phase error
 is SYNC_TIME minus the ideal instant of the mark's last bit, in T.
 
+Both targets run the Python copy of the datapath formats
+(``dv/model/ous_fixed.py`` with ``dv/model/ous_acq.py``, written from the
+datapath specification) on every dump from the same start. A sector passes
+when its stream samples, tentative bits and baud instants equal the
+Python's baud for baud, and its three acquisition registers equal the
+Python's decision. A difference is a failure of the target, while a missed
+requirement is listed and counted beside it. The closing line says both,
+for example ``bit-exact: 48 passed, 0 failed (sectors equal to the Python
+datapath); requirement targets missed in 48 of 48 sectors``.
+
+Cramer-Rao bounds
+-----------------
+
+Through the acquisition window the equalized 2T preamble is a tone at a
+quarter of the baud rate, so the bounds for the phase and frequency of a
+tone of unknown amplitude in white Gaussian noise apply. With a tone SNR
+``rho`` (tone power over the noise power in half the baud rate, which is
+the SNR per baud) and a window of ``N`` bauds::
+
+    var(w)      >= 12 / (rho N (N^2 - 1))              w in radians per baud
+    var(phi_c)  >= 1 / (rho N)                         at the window centre
+    var(phi_k)  >= var(phi_c) + (k - k_c)^2 var(w)     projected to baud k
+
+The frequency error is ``sigma_w / (pi / 2)`` of the bit rate, and one
+radian of the tone is ``2 / pi`` of T.
+
+The preamble's transitions come every 2T with alternating sign, so its
+fundamental has the amplitude ``a = |H(1/4T)| / T``, where
+``H(f) = peak (pi PW50 / 2) exp(-pi PW50 |f|)`` is the Fourier transform of
+the Lorentzian transition. That gives
+``a = peak (pi PW50 / 2T) exp(-pi PW50 / 4T)``, or 0.65 peak at a PW50/T
+of 2.0. By the definition of input SNR the noise power in half the baud
+rate is ``peak^2 / SNR``, so ``rho = (a / peak)^2 SNR / 2``. The equalizer
+scales the tone and the noise at the tone's frequency by the same gain, so
+``rho`` is the same after it. We leave out the ADC's quantization and the
+transition jitter, so these are bounds for the white noise alone.
+
+At 16 dB and the harness window (``N = 112`` from baud 0, so the window
+centre is baud 56 and the hand-off near baud 114) the bounds are
+(``make study-bounds``):
+
+======= ========= ============ ============== ============ ============
+PW50/T  tone SNR  phase at     phase at the   phase at     frequency
+                  the centre   window end     baud 120
+======= ========= ============ ============== ============ ============
+1.6     10.1 dB   0.019 T      0.038 T        0.042 T      583 ppm
+2.0     9.3 dB    0.021 T      0.041 T        0.046 T      639 ppm
+2.6     7.5 dB    0.025 T      0.051 T        0.056 T      787 ppm
+======= ========= ============ ============== ============ ============
+
+Each figure is one standard deviation. To hold 99 % of sectors within a
+limit, a Gaussian error needs a standard deviation of 1/2.58 of it, which
+is 39 ppm and 0.0155 T here. The frequency bound is 15 to 20 times that,
+and the phase bound at baud 120 is 2.7 to 3.6 times that. This window is
+the longest that the datapath specification allows, and no estimator over
+it meets either acquisition target at 16 dB. Even at 22 dB the bounds are
+292 to 394 ppm and 0.021 to 0.028 T at baud 120. The window of the first
+attempt below (96 bauds after 8 of settle) gives 735 to 992 ppm and 0.051
+to 0.069 T at baud 120. A periodogram estimator on a synthetic tone at the
+same tone SNR comes within 10 % of the frequency bound and the phase bound
+at the window end (``make targets-selftest`` checks that it lies within
+0.9 to 1.3 times the bound).
+
 Targets
 -------
-
-Acquisition is not built, so the acquisition targets are not measured, and
-the other targets are measured in bypass mode as described above.
 
 The reduced set (``make targets``, 48 sectors, 16 at each of OSR 1.25,
 2.00 and 3.33) runs in CI. The full set (``make targets-full``, 2,000
 sectors with the OSR drawn from 1.25 to 3.33) runs outside it. Both print
 every miss with its sector and seed, and the counts below are taken from
-those lists.
+those lists. Every zone runs acquisition, and every sector starts at a
+random phase.
 
 ============================ ====================== ========================= =========================
 target                       requirement            reduced set, 48 sectors   full set, 2,000 sectors
 ============================ ====================== ========================= =========================
-acquisition phase error      at most 4 % of T in    not measured, acquisition not measured, acquisition
-                             99 % of sectors        not built                 not built
-acquisition frequency error  at most 100 ppm in     not measured, acquisition not measured, acquisition
-                             99 % of sectors        not built                 not built
-tracking RMS timing error    at most 0.03 T         median 0.070 T, worst     median 0.068 T, worst
-                                                    0.35 T, met in 0 sectors  0.39 T, met in 5 sectors
-cycle slips                  none                   18 in 6 sectors           1,131 in 395 sectors
-output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 6 of 16, worst     met in 272 of 432, worst
-                             model                  loss 2.09 dB              loss 3.65 dB
-output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 12 of 16, worst    met in 638 of 888, worst
-                             model                  loss 3.49 dB              loss 6.90 dB
-output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 14 of 16, worst    met in 510 of 680, worst
-                             model                  loss 1.23 dB              loss 6.48 dB
-sync index                   exact                  exact in 46 of 48,        exact in 1,880 of 2,000,
-                                                    no mark in 1, off in 1    no mark in 98, off in 22
-sync fractional phase        within 1/32 T of the   met in 24 of 47, worst    met in 736 of 1,902, worst
-                             model                  0.27 T                    52.06 T
+acquisition phase error      at most 4 % of T at    met in 26, median 0.035   met in 1,115, median
+                             baud 120 in 99 % of    T, 99th percentile 0.29 T 0.035 T, 99th percentile
+                             sectors                                          0.22 T
+acquisition frequency error  at most 100 ppm at     met in 10, median 388     met in 230, median 493
+                             baud 120 in 99 % of    ppm, 99th percentile      ppm, 99th percentile
+                             sectors                1,584 ppm                 1,947 ppm
+tracking RMS timing error    at most 0.03 T         met in 0, median 0.068 T, met in 2, median 0.073 T,
+                                                    without a slip median     without a slip median
+                                                    0.060 T, worst 0.134 T    0.061 T, worst 0.279 T
+cycle slips                  none                   50 in 11 sectors          2,183 in 547 sectors
+output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 5 of 16, worst     met in 212 of 432, worst
+                             model                  loss 8.57 dB              loss 11.20 dB
+output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 10 of 16, worst    met in 556 of 888, worst
+                             model                  loss 1.59 dB              loss 9.79 dB
+output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 13 of 16, worst    met in 486 of 680, worst
+                             model                  loss 3.45 dB              loss 11.39 dB
+sync index                   exact                  exact in 44, no mark in   exact in 1,789, no mark
+                                                    2, off in 2               in 128, off in 83
+sync fractional phase        within 1/32 T of the   met in 17                 met in 612, median 0.051
+                             model                                            T
 ============================ ====================== ========================= =========================
 
-The model's output SNR is about 8 dB in every OSR band, and the sectors
-cover clock offsets up to 500 ppm.
+Every sector handed off between baud 112 and baud 119, and none failed
+acquisition. The model's output SNR is about 8 dB in every OSR band, and
+the sectors cover clock offsets up to 500 ppm.
 
-The misses come from the timing loop at this SNR, not from a datapath
-fault. Both targets also run the Python copy of the datapath formats
-(``dv/model/ous_fixed.py``, written from the datapath specification) on
-every dump from the same NCO phase, and its samples and decisions match the
-block's exactly, baud for baud, in all 48 sectors of the reduced set and
-all 2,000 of the full set. A sector that tracks loses a few tenths of a dB
-against the model (a median of 0.25 dB over the 1,605 sectors of the full
-set without a slip), and about 0.2 dB of that at OSR 1.25 is the
-interpolator's own error (see the word-length study). Even without a slip
-the RMS timing error has a median of 0.061 T and is never below 0.028 T,
-so the tracking loop as programmed here does not reach 0.03 T at 16 dB.
-The loop gains follow the rule above, which came from the study below.
+Both sets are bit-exact: the Python copy of the datapath and acquisition
+matches the block in every stream sample, tentative bit, baud instant and
+acquisition register of all 48 and all 2,000 sectors, so the misses are
+those of the specified design under the harness's programming, not of
+the RTL.
+
+Acquisition. The frequency error is close to its Cramer-Rao bound. Over
+the full set its median of 493 ppm stands for a standard deviation of
+about 730 ppm, against bounds of 583 to 787 ppm across PW50, and it grows
+with PW50 as the bound does (medians of 426, 483 and 546 ppm in the
+thirds of the PW50 range). The phase error at baud 120 has a median of
+0.035 T, again near the bound. Where the jump was aimed (the instant the
+first baud after the hand-off would have had with the whole jump), the
+median is 0.032 T and the 99th percentile 0.13 T. In 56 sectors of the
+full set the NCO at baud 120 is more than 0.02 T from that aim, because a
+jump that would put an instant before the start of its beat stays in the
+NCO's carry until the phase of later beats leaves room for it. With a
+step close to 8/n samples for a whole n the phase hardly moves from beat
+to beat, and the carry can wait for hundreds of bauds (see the known
+issues). Only 211 sectors meet both acquisition targets.
+
+Tracking. The RMS timing error from the instants has a median of 0.073 T,
+and 0.061 T over the 1,453 sectors without a slip, whose static offset has
+a median of 0.008 T. Only 2 sectors reach 0.03 T, at 0.0291 T and
+0.0296 T. The worst figures of slipping sectors (up to hundreds of T) only
+say that their bauds no longer pair with the written bits. The group-fit
+cross-check on the reduced set agrees with the instants within a few
+thousandths of T in the median. Slips come with the decisions: the
+model's own output SNR is about 8 dB, and at 22 dB input SNR the slips
+all but vanish and the median RMS error reaches 0.028 T (see the input-SNR
+sweep below).
+
+Output SNR. A sector without a slip loses a median of 0.25 dB against the
+model, and about 0.2 dB of that at OSR 1.25 is the interpolator's own
+error (see the word-length study). The misses come from the sectors that
+slip or track with a large error.
+
+Sync. A mark that is not found, or found at the wrong index, follows a
+slip or a large timing error ahead of the mark. The sync phase error is
+the timing error at the mark's last bit, so it misses 1/32 T for the same
+reason as the tracking RMS error.
+
+For comparison, the first attempt used a 96-baud window after 8 bauds of
+settle at a lag of 3 blocks (``make targets TGT_ACQ=8,96,3``, the reduced
+set). It met the phase target in 25 and the frequency target in 3 of the
+48 sectors, with medians of 0.040 T and 605 ppm, and 17 sectors slipped.
 
 Loop gains
 ----------
 
-We chose the loop programming with ``make study-loop``. It writes a sector
-list drawn like the full set (240 sectors, seed 3), has the channel bench
-dump the ADC codes, and runs the Python copy of the datapath on every dump
-with each candidate program, placed on the NCO as the bench does. Only the
-loop words change between candidates, so they all see the same samples.
-The instants are known in the Python run, so the RMS timing error is taken
-from them over the same 16-baud groups, while slips and SNR loss are
-measured as in the targets. We ranked the programs by the number of
-sectors with a slip and then by the median RMS error.
+``make study-loop`` compares loop programs on the same samples. It writes
+a sector list drawn like the full set (240 sectors, seed 3), has the
+channel bench dump the ADC codes, and runs the Python copy of the datapath
+and acquisition on every dump with each candidate program. Only the loop
+words change between candidates. The RMS timing error is taken from the
+Python run's baud instants, as in the targets, and slips and SNR loss are
+measured as in the targets. Programs are ranked by the number of sectors
+with a slip and then by the median RMS error.
 
 A gain per beat is the fraction of a phase error removed per NCO beat,
 and a gain per baud is scaled by the bauds in a beat at the sector's OSR.
 The integral gain is given in parentheses as a fraction of the square of
-the per-beat gain, and it is 1/8 in gear 0 in every program.
+the per-beat gain. Gears 0 and 1 run at 1/16 per beat with integral gains
+of 1/8 and 1/4 in every row, gear 1 starts at baud 192 and gear 2 at baud
+320.
 
-======================= ======================= ======================= ========= ====== ========== ===========
-gear 0                  gear 1 (integral)       gear 2 (integral)       sectors   slips  median     SNR within
-                                                                        with slip        RMS error  0.5 dB
-======================= ======================= ======================= ========= ====== ========== ===========
-1/16 per beat           1/16 per beat (1/4)     1/80 per baud (1/4)     45        115    0.068 T    172
-1/16 per beat           1/32 per beat (1/4)     1/80 per baud (1/4)     50        142    0.068 T    170
-1/16 per beat           1/16 per beat (1/4)     1/96 per baud (1/2)     50        181    0.072 T    163
-1/16 per beat           1/32 per beat (1/4)     1/96 per baud (1/4)     51        109    0.069 T    166
-1/8 per beat            1/16 per beat (1/4)     1/96 per baud (1/4)     52        154    0.071 T    165
-1/8 per beat            1/8 per beat (1/8)      1/16 per beat (1/8)     58        189    0.078 T    154
-======================= ======================= ======================= ========= ====== ========== ===========
+With acquisition in front we swept a narrower tracking gear
+(``make study-loop LOOP_SWEEP=narrow``):
 
-The first row is the rule of the harness, and the last row gives every
-gear the same per-beat gain as a reference. Gear 1 starts at baud 192 and
-gear 2 at baud 320 in every row.
+===================== ========= ====== ============ ============ ===========
+gear 2 (integral)     sectors   slips  median RMS   median RMS   SNR within
+                      with slip        error        error, no    0.5 dB
+                                                    slip
+===================== ========= ====== ============ ============ ===========
+1/80 per baud (1/4)   60        238    0.070 T      0.060 T      161
+1/80 per baud (1/8)   62        192    0.083 T      0.068 T      136
+1/128 per baud (1/4)  96        266    0.128 T      0.082 T      80
+1/128 per baud (1/8)  144       332    0.192 T      0.097 T      40
+1/192 per baud (1/4)  187       413    0.219 T      0.126 T      6
+1/192 per baud (1/8)  203       489    0.217 T      0.129 T      2
+1/256 per baud (1/4)  217       483    0.230 T      0.194 T      0
+1/256 per baud (1/8)  217       527    0.239 T      0.210 T      0
+1/384 per baud (1/4)  226       549    0.255 T      0.252 T      0
+1/384 per baud (1/8)  226       573    0.255 T      0.263 T      0
+===================== ========= ====== ============ ============ ===========
 
-These programs led two earlier sweeps on another 120 sectors
-(``make study-loop LOOP_SEED=2 LOOP_SECTORS=120``, first with
-``LOOP_SWEEP=tracking`` and then with ``LOOP_SWEEP=gears``). There the
-reference program slips in 34 sectors with a median RMS error of 0.080 T,
-and the harness rule in 29 with 0.069 T.
+The first row is the harness rule, and every narrower gear is worse in
+sectors with a slip and in RMS error. Halving the integral gain of the
+harness rule cuts the slips by a fifth, but two more sectors slip and the
+median error grows by 0.013 T. The premise of the sweep does not hold.
+Acquisition leaves a median frequency error of about 500 ppm at the
+hand-off (see the targets), close to its Cramer-Rao bound, so gears 0 and
+1 still have most of the frequency to pull in, and gear 2 must also follow the speed modulation (0.05 % over
+4,096 bits) and up to 500 ppm of clock offset. A narrower gear 2 falls
+behind both, and at 1/192 per baud or narrower almost no sector keeps its
+SNR within 0.5 dB. We kept the harness rule.
 
-- Tracking gear. With gears 0 and 1 at 1/8 per beat, no gear 2 setting
-  brought the sectors with a slip below 30 of 120. A narrower gear 2 falls
-  behind the speed modulation and the clock offset. At 1/64 or 1/128 per
-  beat the median error grew to 0.19 to 0.25 T, and a per-beat gain is
-  narrowest in bits at OSR 1.25, where a beat holds 6.4 bauds. A larger
-  integral gain fails the other way (at 1/16 per beat with the integral at
-  the full square, 105 of 120 sectors slip). Setting gear 2 per baud, at
-  1/80 to 1/96 with the integral at 1/4 of the square, lowered the median
-  error to about 0.074 T.
-- Preamble gears. A narrower gear 1 (1/16 or 1/32 per beat, with gear 0
-  at 1/8 or 1/16) was worth a few sectors and another 0.005 T. Moving
-  gear 1 to baud 128 or gear 2 to baud 288 made no consistent difference.
+The gear 0 and 1 programming and the per-baud gear 2 came from earlier
+sweeps of the same target in acquisition bypass (``LOOP_SWEEP=tracking``,
+``gears`` and ``leaders``), which the target still runs. Those sweeps
+placed each sector on the NCO and read the timing error from group fits,
+and the harness now does neither, so their figures are not repeated here.
+Their findings were that a narrower gear 1 was worth a few sectors, that
+moving gear 1 or gear 2 by 32 to 64 bauds made no consistent difference,
+and that a gear 2 set per baud beat one set per beat.
 
-The first five programs of the table lie within three sectors of each
-other on the set of 120 and within seven on the set of 240, and their
-order differs between the sets (on the set of 120 the harness rule has 29
-sectors with a slip and the best of them 26), so we took the leader of
-the larger set.
-
-We traced one slipping sector of the reference program at OSR 3.10. While
-the loop tracked within 0.15 T, the tentative decisions were already wrong
-in 6 to 27 % of the bauds. Once the error passed about 0.2 T half the
+We traced one slipping sector of the bypass runs at OSR 3.10. While the
+loop tracked within 0.15 T, the tentative decisions were already wrong in
+6 to 27 % of the bauds. Once the error passed about 0.2 T half the
 decisions were wrong, the detector lost its gain, and the NCO ran off by
-about 3,000 ppm for the rest of the sector (eight slips). We do not expect
-any choice of gains to remove the slips at 16 dB with decisions this poor,
-and the programs above leave about one sector in five with a slip and a
-median RMS error near 0.068 T.
+about 3,000 ppm for the rest of the sector. We do not expect any choice of
+gains to remove the slips at 16 dB with decisions this poor.
 
-Clock offset
-------------
+Clock offset and input SNR
+--------------------------
 
 The clock-offset study runs ``ous_1r`` with the zone step at the nominal
-OSR, no written frequency offset and no speed modulation, so the loop alone
-takes up the offset (``make study-ppm``, four sectors per point, other
-conditions as above). The same dumps also go through the Python copy of the
-datapath, and every figure of its table equals the block's.
+OSR, no written frequency offset and no speed modulation, so acquisition
+and the loop take up the ADC clock offset alone (``make study-ppm``, four
+sectors per point, other conditions as above). The same dumps also go
+through the Python copy of the datapath, and every figure of its table
+equals the block's. The RMS error is the mean of the sectors' RMS timing
+errors from the instants, so a sector with slips raises it far above the
+others.
 
 ===== ===== =========== =========== ============== ===== ===========
 OSR   ppm   model SNR   block SNR   worst loss     slips mean RMS
                         (mean)      (one sector)         error
 ===== ===== =========== =========== ============== ===== ===========
-1.25  0     7.79 dB     7.36 dB     0.44 dB        0     0.072 T
-1.25  100   8.15 dB     7.68 dB     0.55 dB        0     0.068 T
-1.25  200   7.56 dB     6.31 dB     3.12 dB        7     0.155 T
-1.25  300   8.25 dB     7.71 dB     0.79 dB        0     0.076 T
-1.25  400   7.44 dB     6.84 dB     1.15 dB        0     0.092 T
-1.25  500   8.66 dB     8.10 dB     0.66 dB        0     0.070 T
-2.00  0     7.83 dB     7.24 dB     1.84 dB        3     0.103 T
-2.00  100   8.23 dB     8.06 dB     0.24 dB        0     0.058 T
-2.00  200   7.94 dB     7.70 dB     0.36 dB        0     0.061 T
-2.00  300   7.64 dB     7.08 dB     1.24 dB        0     0.102 T
-2.00  400   7.74 dB     7.42 dB     0.73 dB        0     0.077 T
-2.00  500   7.64 dB     7.23 dB     0.83 dB        0     0.087 T
-3.33  0     8.32 dB     7.91 dB     1.26 dB        0     0.076 T
-3.33  100   7.77 dB     7.52 dB     0.55 dB        0     0.066 T
-3.33  200   8.04 dB     7.80 dB     0.45 dB        0     0.067 T
-3.33  300   7.44 dB     6.56 dB     2.91 dB        7     0.125 T
-3.33  400   7.55 dB     7.08 dB     1.38 dB        1     0.097 T
-3.33  500   7.28 dB     6.88 dB     0.95 dB        0     0.098 T
+1.25  0     7.90 dB     7.16 dB     1.53 dB        0     0.099 T
+1.25  100   8.14 dB     7.07 dB     2.72 dB        3     0.124 T
+1.25  200   7.58 dB     6.16 dB     4.08 dB        10    0.248 T
+1.25  300   8.22 dB     7.68 dB     0.67 dB        0     0.074 T
+1.25  400   7.38 dB     5.70 dB     2.49 dB        7     0.207 T
+1.25  500   8.76 dB     8.11 dB     0.76 dB        0     0.070 T
+2.00  0     7.97 dB     6.93 dB     3.67 dB        13    0.135 T
+2.00  100   8.19 dB     7.98 dB     0.27 dB        0     0.054 T
+2.00  200   8.03 dB     7.82 dB     0.37 dB        0     0.054 T
+2.00  300   7.59 dB     6.84 dB     1.68 dB        2     0.116 T
+2.00  400   7.79 dB     6.84 dB     1.97 dB        3     0.137 T
+2.00  500   7.64 dB     6.93 dB     2.04 dB        2     0.111 T
+3.33  0     8.30 dB     8.17 dB     0.27 dB        0     0.049 T
+3.33  100   7.76 dB     7.55 dB     0.35 dB        0     0.065 T
+3.33  200   8.00 dB     7.27 dB     2.44 dB        1     0.105 T
+3.33  300   7.40 dB     6.32 dB     2.88 dB        8     0.153 T
+3.33  400   7.61 dB     6.95 dB     2.21 dB        3     0.111 T
+3.33  500   7.15 dB     5.57 dB     3.00 dB        14    0.215 T
 ===== ===== =========== =========== ============== ===== ===========
 
-Slips occur at all three OSR corners, in 4 of the 18 points (7 at OSR 1.25
-and 200 ppm, 3 at OSR 2.00 and 0 ppm, 7 at OSR 3.33 and 300 ppm and 1 at
-OSR 3.33 and 400 ppm), and show no trend with the offset. In the other
-points the worst loss is 0.24 to 1.26 dB and the mean RMS timing error
-0.058 to 0.102 T. With four sectors a point these trends are rough.
+Slips occur at every OSR and show no trend with the offset, because the
+frequency error that acquisition leaves (a median of several hundred ppm,
+see the targets) is larger than the offsets swept here. In the points
+without a slip the worst loss is 0.27 to 1.53 dB and the mean RMS timing
+error 0.049 to 0.099 T. With four sectors a point these trends are rough.
+
+The same target also sweeps the input SNR (``make study-ppm``, 48 sectors
+at each of 16, 19 and 22 dB, drawn like the reduced set with a seed per
+point). Every sector handed off by baud 120 without a failure. Phase and
+frequency are the acquisition errors at baud 120, and the aimed phase is
+where the jump was aimed (see the targets). The bounds are those of the
+112-baud window at PW50/T 2.0 (``make study-bounds``).
+
+======== ============ ============ ========== ============ ============ ========== ===========
+input    phase error  phase error  aimed      frequency    frequency    tracking   slips
+SNR      median       99th pct.    median     median       99th pct.    RMS median (sectors)
+======== ============ ============ ========== ============ ============ ========== ===========
+16 dB    0.035 T      0.29 T       0.027 T    388 ppm      1,584 ppm    0.068 T    50 (11)
+19 dB    0.038 T      0.36 T       0.029 T    438 ppm      1,576 ppm    0.040 T    14 (2)
+22 dB    0.021 T      0.27 T       0.018 T    285 ppm      890 ppm      0.028 T    1 (1)
+======== ============ ============ ========== ============ ============ ========== ===========
+
+=========== ============ ============ ============
+input SNR   bound, phase bound, phase bound,
+            at the end   at baud 120  frequency
+=========== ============ ============ ============
+16 dB       0.041 T      0.046 T      639 ppm
+19 dB       0.029 T      0.032 T      452 ppm
+22 dB       0.021 T      0.023 T      320 ppm
+=========== ============ ============ ============
+
+For a Gaussian error the median of its magnitude is 0.67 standard
+deviations, so the medians above stand for about 580, 650 and 420 ppm,
+against bounds of 640, 450 and 320 ppm. With 48 sectors a point the median
+is itself uncertain by some 15 %, and the estimator sits near its bound at
+16 dB and within 1.5 times it at 19 and 22 dB. No point comes near the 100
+ppm target. The tracking RMS error falls with the SNR and reaches the
+0.03 T target in the median at 22 dB, and the slips nearly vanish there,
+which shows that the tracking misses at 16 dB come from the decisions, not
+from the loop's structure. The output SNR loss has a median of 0.44, 0.22
+and 0.21 dB at the three points.
 
 Word lengths
 ------------
@@ -287,66 +472,67 @@ specification.
 =================================== ===== ========= ========= =========
 width                               bits  OSR 1.25  OSR 2.00  OSR 3.33
 =================================== ===== ========= ========= =========
-front-end output                    5     0.29      0.10      0.06
-                                    6     0.20      0.02      -0.01
-                                    7     0.20      0.02      -0.01
-                                    8 \*  0.20      0.02      -0.01
-                                    10    0.20      0.02      -0.01
-FSE tap fraction                    5     0.22      0.02      0.00
-                                    6     0.20      0.02      -0.01
-                                    7     0.20      0.02      -0.01
-                                    8     0.20      0.02      -0.01
-                                    9 \*  0.20      0.02      -0.01
-                                    11    0.20      0.02      -0.01
-FSE output                          6     0.25      0.05      0.00
-                                    7     0.22      0.02      0.00
-                                    8     0.20      0.02      -0.01
-                                    9     0.21      0.02      -0.01
-                                    10 \* 0.20      0.02      -0.01
-                                    12    0.20      0.02      -0.01
-mu                                  3     0.38      0.08      0.02
-                                    4     0.25      0.03      0.00
-                                    5     0.21      0.02      -0.01
-                                    6 \*  0.20      0.02      -0.01
-                                    8     0.20      0.02      -0.01
-interpolator output                 6     0.25      0.05      0.00
-                                    7     0.22      0.02      0.00
-                                    8     0.20      0.02      -0.01
-                                    9     0.20      0.02      -0.01
-                                    10 \* 0.20      0.02      -0.01
-                                    12    0.20      0.02      -0.01
-stream sample                       5     0.42      0.17      0.06
-                                    6     0.26      0.05      0.00
-                                    7     0.22      0.02      0.00
-                                    8 \*  0.20      0.02      -0.01
-                                    10    0.20      0.01      -0.01
+front-end output                    5     0.29      0.12      0.07
+                                    6     0.19      0.02      0.00
+                                    7     0.19      0.02      0.00
+                                    8 \*  0.19      0.02      0.00
+                                    10    0.19      0.02      0.00
+FSE tap fraction                    5     0.21      0.03      0.00
+                                    6     0.19      0.02      -0.01
+                                    7     0.19      0.02      0.00
+                                    8     0.19      0.02      0.00
+                                    9 \*  0.19      0.02      0.00
+                                    11    0.19      0.02      0.00
+FSE output                          6     0.23      0.06      0.00
+                                    7     0.20      0.03      0.00
+                                    8     0.19      0.02      -0.01
+                                    9     0.19      0.02      0.00
+                                    10 \* 0.19      0.02      0.00
+                                    12    0.19      0.02      0.00
+mu                                  3     0.35      0.09      0.03
+                                    4     0.23      0.04      0.00
+                                    5     0.20      0.02      0.00
+                                    6 \*  0.19      0.02      0.00
+                                    8     0.19      0.02      -0.01
+interpolator output                 6     0.24      0.06      0.00
+                                    7     0.20      0.03      0.00
+                                    8     0.19      0.02      -0.01
+                                    9     0.19      0.02      0.00
+                                    10 \* 0.19      0.02      0.00
+                                    12    0.19      0.02      -0.01
+stream sample                       5     0.38      0.16      0.05
+                                    6     0.24      0.06      0.01
+                                    7     0.20      0.03      0.00
+                                    8 \*  0.19      0.02      0.00
+                                    10    0.19      0.02      -0.01
 =================================== ===== ========= ========= =========
 
 At 16 dB input SNR every datapath width of the specification costs at most
 0.01 dB against a wider one, and each could lose one or two bits for a few
-hundredths of a dB. The 0.20 dB at OSR 1.25 does not depend on any width.
+hundredths of a dB. The 0.19 dB at OSR 1.25 does not depend on any width.
 It is the cubic Lagrange interpolator's own error near the band edge, and
 it uses up less than half of the 0.5 dB budget before timing error adds to
 it.
 
-The loop widths are swept with the loop closed, from the same zero-phase
-placement as the bench. Their figures include the loss of the loop itself.
+The loop widths are swept with acquisition and the loop closed, from the
+bench's start. Their figures include the loss of acquisition and the loop
+themselves.
 
 =================================== ===== ========= ========= =========
 width                               bits  OSR 1.25  OSR 2.00  OSR 3.33
 =================================== ===== ========= ========= =========
-detector sum                        12    1.19      0.63      0.85
-                                    14    1.19      0.63      0.88
-                                    16 \* 1.19      0.63      0.88
-                                    18    1.19      0.63      0.88
-NCO fraction                        18    0.92      0.28      0.81
-                                    20    1.24      0.25      0.86
-                                    22 \* 1.19      0.63      0.88
-                                    24    1.23      0.62      0.91
+detector sum                        12    1.66      0.26      0.73
+                                    14    1.66      0.26      0.53
+                                    16 \* 1.66      0.26      0.53
+                                    18    1.66      0.26      0.53
+NCO fraction                        18    0.89      0.25      0.71
+                                    20    1.52      0.25      0.90
+                                    22 \* 1.66      0.26      0.53
+                                    24    1.40      0.25      0.66
 =================================== ===== ========= ========= =========
 
-The detector sum can lose four bits at no cost. The NCO fraction shows a
-lower loss at 18 bits than at 22 in every column, and at 20 bits at OSR
-2.00, which we have not traced. Note that these are means over six sectors
-a point, where one sector that slips or not moves the mean by tenths of a
-dB.
+The detector sum can lose two bits at no cost, and at 12 bits it costs
+0.2 dB at OSR 3.33 only. The NCO fraction shows no trend: 18 bits gives a
+lower loss than 22 at OSR 1.25 and 24 at OSR 3.33 gives a higher one. With
+six sectors a point, one sector that slips or not moves a mean by tenths of
+a dB, so these loop figures do not rank the widths.

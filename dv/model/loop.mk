@@ -10,7 +10,7 @@ LOOP_CHUNKS ?= 8
 
 study-loop:
 	@rm -rf $(LOOP_DIR) && mkdir -p $(LOOP_DIR)/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(LOOP_SECTORS) --seed $(LOOP_SEED) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(LOOP_SECTORS) --seed $(LOOP_SEED) --bypass $(TGT_BYPASS) \
 	  --chunks $(LOOP_CHUNKS) --jobs $(TGT_JOBS) --list $(LOOP_DIR)/sectors.txt --designs $(LOOP_DIR)/designs.json
 	@set -e; pids=""; \
 	for list in $(LOOP_DIR)/sectors*.txt; do \

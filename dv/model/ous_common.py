@@ -22,6 +22,19 @@ STEP_MIN = 0x492493
 STEP_MAX = 0xF00000
 
 ADC_RATE_GHZ = 8.0 / 3.0
+
+# Acquisition: the longest window the datapath specification allows, 112
+# bauds of 16-baud blocks from baud 0, paired at a lag of 4 blocks, about
+# half the block count, and the deadline at baud 120. The bench puts the
+# equalized preamble in place from baud 0, so no settle is needed. The
+# magnitude floor sits well below what a clean preamble gives at OSR 1.25,
+# the weakest case, and far above noise alone at 16 dB.
+ACQ_SETTLE = 0
+ACQ_WINDOW = 112
+ACQ_BLOCK_CODE = 2
+ACQ_LAG = 4
+ACQ_DEADLINE = 120
+ACQ_MIN_MAGNITUDE = 10
 SYNC_PATTERN = 0x5A3CF00D
 
 # The TED gain and the loop gains below are set for these loop bandwidths
@@ -138,7 +151,7 @@ def acq_reference(target):
     return int(round(degrees / 90.0 * 65536)) & 0xFFFF
 
 
-def make_zone(osr_milli, pw50_centi, peak, snr_db, handoff, gears, step_ratio=1.0):
+def make_zone(osr_milli, pw50_centi, peak, snr_db, handoff, gears, step_ratio=1.0, bypass=False, acq=None):
     """The 32 zone words of one sector and the design facts the model needs."""
     osr = osr_milli / 1000.0
     delay, target, coef = design_equalizer(osr, pw50_centi / 100.0, peak, snr_db)
@@ -150,7 +163,7 @@ def make_zone(osr_milli, pw50_centi, peak, snr_db, handoff, gears, step_ratio=1.
     step = int(round(osr * step_ratio * ONE))
     words = [0] * 32
     words[0] = step
-    words[1] = min(int(round((1 << 24) / osr)), (1 << 24) - 1)
+    words[1] = min(int(math.floor((1 << 46) / step + 0.5)), (1 << 24) - 1)
     gref = int(round(FE_SCALE * peak * 0.6)) & 0xFF
     words[2] = gref | (4 << 8) | (8 << 12) | (1 << 16)
     words[3] = 0x100
@@ -163,9 +176,10 @@ def make_zone(osr_milli, pw50_centi, peak, snr_db, handoff, gears, step_ratio=1.
         loop |= (kp | (ki << 5)) << (10 * gear)
     words[14] = loop
     words[15] = (gears[0] & 0xFFFF) | ((gears[1] & 0xFFFF) << 16)
-    words[16] = (handoff & 0xFFFF) | (1 << 16)
-    words[17] = 8 | (96 << 8) | (2 << 16) | (3 << 18)
-    words[18] = 120 | (64 << 16)
+    words[16] = (handoff & 0xFFFF) | (int(bypass) << 16)
+    settle, window, lag = acq if acq else (ACQ_SETTLE, ACQ_WINDOW, ACQ_LAG)
+    words[17] = settle | (window << 8) | (ACQ_BLOCK_CODE << 16) | (lag << 18)
+    words[18] = ACQ_DEADLINE | (ACQ_MIN_MAGNITUDE << 16)
     words[19] = acq_reference(target_codes)
     design = {
         "delay": float(delay),
@@ -199,6 +213,15 @@ def zone_fields(words):
         "gear2": (words[15] >> 16) & 0xFFFF,
         "handoff": words[16] & 0xFFFF,
         "bypass": (words[16] >> 16) & 1,
+        "rstep": words[1] & 0xFFFFFF,
+        "settle": words[17] & 0xFF,
+        "window": (words[17] >> 8) & 0xFF,
+        "block": 4 << min((words[17] >> 16) & 3, 2),
+        "block_code": (words[17] >> 16) & 3,
+        "lag": (words[17] >> 18) & 0xF,
+        "deadline": words[18] & 0xFFFF,
+        "min_magnitude": (words[18] >> 16) & 0xFFFF,
+        "reference": words[19] & 0xFFFF,
     }
 
 
@@ -222,6 +245,18 @@ def sector_line(sector, words):
 
 # Dumps
 
+# Columns of the instant monitor's lines, one line per baud
+INSTANT_FIELDS = ("baud", "sample", "lane", "mu", "epoch", "track", "hold", "step")
+INSTANT = {name: column for column, name in enumerate(INSTANT_FIELDS)}
+
+
+def instant_stamps(inst):
+    """Stamps (sample x 64 + mu) of the monitor's bauds, the 16-bit sample index unwrapped."""
+    sample = inst[:, INSTANT["sample"]].copy()
+    wraps = np.concatenate(([0], np.cumsum(np.diff(sample) < 0)))
+    sample += wraps << 16
+    return (sample + inst[:, INSTANT["lane"]]) * 64 + inst[:, INSTANT["mu"]]
+
 _HEX48 = re.compile(r"^[0-9a-fA-F]{12}$")
 
 
@@ -238,7 +273,8 @@ def _adc_lanes(text):
 
 def read_dump(path):
     """Parse one sector dump. Any line that is not understood is an error."""
-    sector = {"param": {}, "zone": [0] * 32, "bits": [], "instants": [], "adc": {}, "out": [], "reg": {}, "done": False}
+    sector = {"param": {}, "zone": [0] * 32, "bits": [], "instants": [], "adc": {}, "out": [], "inst": [], "reg": {},
+              "done": False}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
@@ -262,6 +298,8 @@ def read_dump(path):
                     sector["adc"][int(fields[1])] = _adc_lanes(fields[2])
                 elif tag == "out" and len(fields) == 5:
                     sector["out"].append((int(fields[1], 16), int(fields[2], 16), int(fields[3], 16), int(fields[4])))
+                elif tag == "inst" and len(fields) == 9:
+                    sector["inst"].append([int(v) for v in fields[1:8]] + [int(fields[8], 16)])
                 elif tag == "reg" and len(fields) == 3:
                     sector["reg"][fields[1]] = int(fields[2], 16)
                 elif tag == "done" and len(fields) == 1:
@@ -281,6 +319,7 @@ def read_dump(path):
     sector["samples"] = np.array([c for b in beats for c in sector["adc"][b]], dtype=np.int64)
     sector["bits"] = np.array(sector["bits"], dtype=np.int64)
     sector["instants"] = np.array(sector["instants"])
+    sector["inst"] = np.array(sector["inst"], dtype=np.int64).reshape(-1, len(INSTANT_FIELDS))
     sector["fields"] = zone_fields(sector["zone"])
     return sector
 

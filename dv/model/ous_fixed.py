@@ -2,6 +2,7 @@
 
 import numpy as np
 
+import ous_acq as oa
 import ous_common as oc
 
 DEFAULT_WIDTHS = {
@@ -68,10 +69,10 @@ def farrow(window, mu_code, widths):
 
 
 class FixedLoop:
-    """One sector through NCO, Farrow, slicer, detector and loop filter.
+    """One sector through acquisition, NCO, Farrow, slicer, detector and loop filter.
 
-    This covers bypass mode with the front-end loops off and unit gain, as
-    the target bench programs it.
+    This covers one reader with the front-end loops off, unit gain and no
+    hold, as the target bench programs it.
     """
 
     def __init__(self, sector, widths=None, start_phase=0):
@@ -97,16 +98,28 @@ class FixedLoop:
         origin = 8 * sector["adc_first"]
         if last_beat is None:
             last_beat = sector["adc_first"] + len(sector["samples"]) // 8 - 2
-        step_zone = (fields["step"] * one) >> oc.FRAC_W
+        step_zone = (min(max(fields["step"], oc.STEP_MIN), oc.STEP_MAX) * one) >> oc.FRAC_W
         if w["itp"] != 10:
             raise ValueError("the loop model runs at the 10-bit interpolator output only")
         g0, g1, g2 = (int(v) for v in fields["target"])
         ted_shift = w["ted_shift"]
 
+        # Acquisition is feed-forward, so its decision is known ahead of the NCO
+        self.acquisition = None
+        decision_beat = None
+        if not fields["bypass"]:
+            unit = oa.Acquisition(fields, oc.STEP_MIN, oc.STEP_MAX)
+            start22 = (self.start_phase << oc.FRAC_W) >> frac
+            self.acquisition = unit.decide(equalized, -origin, len(equalized) + origin, start22)
+            decision_beat = self.acquisition["beat"]
+        handoff = self.acquisition is not None and self.acquisition["outcome"] == "handoff"
+
         phase = self.start_phase
         carry = 0
         step = step_zone
         baud = 0
+        epoch = 0
+        prev_epoch = 0
         tracking = False
         pending = {}
         prev_a = [-1, -1]
@@ -114,6 +127,11 @@ class FixedLoop:
         prev_d = None
 
         times = []
+        stamps = []
+        baud_beats = []
+        tracks = []
+        beat_steps = {}
+        epochs = []
         samples = []
         decisions = []
         stream = []
@@ -124,8 +142,10 @@ class FixedLoop:
             while count < 8 and phase + count * use < eight:
                 instants.append(phase + count * use)
                 count += 1
-            if not tracking and baud >= fields["handoff"]:
-                tracking = True
+            if self.acquisition is None:
+                tracking = tracking or baud >= fields["handoff"]
+            else:
+                tracking = decision_beat is not None and beat > decision_beat
             beat_tracking = tracking
             first_baud = baud
             total = 0
@@ -137,11 +157,15 @@ class FixedLoop:
                 th = g1 * prev_a[0] + g2 * prev_a[1]
                 a = 1 if z - th >= 0 else -1
                 d = g0 * a + g1 * prev_a[0] + g2 * prev_a[1]
-                if prev_z is not None:
+                if prev_z is not None and prev_epoch == epoch:
                     total += z * prev_d - prev_z * d
-                prev_z, prev_d = z, d
+                prev_z, prev_d, prev_epoch = z, d, epoch
                 prev_a = [a, prev_a[0]]
                 times.append(8 * beat + c / one)
+                stamps.append(512 * beat + (c >> (frac - 6)))
+                baud_beats.append(beat)
+                tracks.append(int(beat_tracking))
+                epochs.append(epoch)
                 samples.append(z)
                 decisions.append(1 if a > 0 else 0)
                 stream.append(stream_sample(z, w))
@@ -156,19 +180,39 @@ class FixedLoop:
             pending[beat + 9] = (adjust, delta) if beat_tracking else (0, 0)
 
             adjust, delta = pending.pop(beat, (0, 0))
+            if handoff and beat == decision_beat:
+                adjust = int(sat(rescale(self.acquisition["jump"], frac), frac + 4))
             excess = instants[-1] + use - eight
             limit = eight - use - guard
             value = excess + adjust + (0 if beat == first_beat else carry)
             phase = min(max(value, 0), limit)
             carry = int(sat(value - phase, frac + 4))
             step = min(max(use + delta, step_min), step_max)
+            if handoff and beat == decision_beat:
+                step = rescale(self.acquisition["step"], frac)
+                epoch += 1
+            beat_steps[beat] = step
 
+        # The unit shows the step register beside the slots of the beat
+        # three beats older than the one the NCO works on
+        last = max(beat_steps) if beat_steps else 0
+        steps = [beat_steps[min(b + 3, last)] for b in baud_beats]
         return {
             "times": np.array(times),
+            "stamps": np.array(stamps, dtype=np.int64),
+            "steps": np.array(steps, dtype=np.int64),
+            "epochs": np.array(epochs, dtype=np.int64),
+            "acquisition": self.acquisition,
+            "tracking": np.array(tracks, dtype=np.int64),
             "samples": np.array(samples, dtype=np.int64),
             "bits": np.array(decisions, dtype=np.int64),
             "stream": np.array(stream, dtype=np.int64),
         }
+
+
+def rescale(value, frac):
+    """A 2^-22 sample quantity in units of 2^-frac."""
+    return value << (frac - oc.FRAC_W) if frac >= oc.FRAC_W else value >> (oc.FRAC_W - frac)
 
 
 def stream_sample(z, w):

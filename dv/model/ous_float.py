@@ -1,7 +1,7 @@
 """Floating-point reference model with ideal band-limited interpolation."""
 
 import numpy as np
-from scipy import signal
+from scipy import signal, special
 
 import ous_common as oc
 
@@ -31,16 +31,16 @@ def interpolate(signal, times, derivative=False):
     distance = times[:, None] - index
     inside = (index >= 0) & (index < len(signal))
     values = np.where(inside, signal[np.clip(index, 0, len(signal) - 1)], 0.0)
-    window = np.i0(KAISER_BETA * np.sqrt(np.clip(1.0 - (distance / SINC_HALF) ** 2, 0.0, 1.0))) / np.i0(KAISER_BETA)
+    window = special.i0(KAISER_BETA * np.sqrt(np.clip(1.0 - (distance / SINC_HALF) ** 2, 0.0, 1.0))) / special.i0(KAISER_BETA)
     if not derivative:
         return np.sum(values * np.sinc(distance) * window, axis=1)
     # Slope of the windowed kernel, by a central difference
     step = 1e-3
     plus = distance + step
     minus = distance - step
-    wplus = np.i0(KAISER_BETA * np.sqrt(np.clip(1.0 - (plus / SINC_HALF) ** 2, 0.0, 1.0)))
-    wminus = np.i0(KAISER_BETA * np.sqrt(np.clip(1.0 - (minus / SINC_HALF) ** 2, 0.0, 1.0)))
-    kernel = (np.sinc(plus) * wplus - np.sinc(minus) * wminus) / (2 * step * np.i0(KAISER_BETA))
+    wplus = special.i0(KAISER_BETA * np.sqrt(np.clip(1.0 - (plus / SINC_HALF) ** 2, 0.0, 1.0)))
+    wminus = special.i0(KAISER_BETA * np.sqrt(np.clip(1.0 - (minus / SINC_HALF) ** 2, 0.0, 1.0)))
+    kernel = (np.sinc(plus) * wplus - np.sinc(minus) * wminus) / (2 * step * special.i0(KAISER_BETA))
     return np.sum(values * kernel, axis=1)
 
 

@@ -38,6 +38,11 @@ def candidates(sweep):
             programs.append(loop_program((gear1, gear2), (1 / 8, alpha, 1 / 96), (1 / 8, ratio, 1 / 4)))
         for gear0, gear1, alpha, ratio in itertools.product((1 / 8, 1 / 16), (1 / 16, 1 / 32), (1 / 80, 1 / 96, 1 / 128), (1 / 4, 1 / 2)):
             programs.append(loop_program((192, 320), (gear0, gear1, alpha), (1 / 8, 1 / 4, ratio)))
+    elif sweep == "narrow":
+        # Narrower tracking gears behind acquisition, per baud
+        for alpha, ratio in itertools.product((1 / 80, 1 / 128, 1 / 192, 1 / 256, 1 / 384), (1 / 4, 1 / 8)):
+            if (alpha, ratio) != (1 / 80, 1 / 4):
+                programs.append(loop_program((192, 320), (1 / 16, 1 / 16, alpha), (1 / 8, 1 / 4, ratio)))
     elif sweep == "leaders":
         # The runners-up of the two sweeps above, and equal per-beat gains for reference
         programs.append(loop_program((192, 320), (1 / 8, 1 / 8, 1 / 16), (1 / 8, 1 / 8, 1 / 8), (False,) * 3))
@@ -55,26 +60,23 @@ def label(program):
     return "%d,%d %s" % (program["gears"][0], program["gears"][1], " ".join(gears))
 
 
-def run_sector(sector, model, equalized, start, program):
+def run_sector(sector, model, equalized, program):
     """Slips, SNR loss and RMS timing error of one sector under one program."""
     fields = dict(sector["fields"])
     design = {"taps": fields["taps"], "target": fields["target"], "delay": model.delay}
     words, shifts = osec.program_loop(sector["zone"], design, sector["param"]["osr_milli"], sector["param"]["pw50_centi"], program)
     fields.update(oc.zone_fields(words))
-    run = ox.FixedLoop(dict(sector, fields=fields), start_phase=start).run(equalized=equalized)
+    run = ox.FixedLoop(dict(sector, fields=fields)).run(equalized=equalized)
     measure = om.Measurement(model, ox.stream_to_z(run["stream"], ox.DEFAULT_WIDTHS), run["bits"])
     if not measure.ok:
         return {"slips": 99, "loss": float("nan"), "rms": float("nan")}
 
-    # The instants are known here, so the timing error is read from them
-    k, j = measure.pairs[:, 0], measure.pairs[:, 1]
-    count = len(k) // om.TIMING_WINDOW
-    error = (run["times"][k] - model.ideal_time[j])[: count * om.TIMING_WINDOW] / model.spb
-    groups = error.reshape(count, om.TIMING_WINDOW).mean(axis=1)
+    # Per baud from the stamps, as the targets measure it
+    error = om.instant_errors(model, run["stamps"], measure.pairs)
     return {
         "slips": measure.slips,
         "loss": model.output_snr() - measure.output_snr(),
-        "rms": float(np.sqrt(np.mean(groups**2))),
+        "rms": float(np.sqrt(np.mean(error**2))),
     }
 
 
@@ -84,9 +86,7 @@ def _job(arguments):
         sector = oc.read_dump(path)
         model = of.FloatModel(sector, designs[str(sector["id"])]["delay"])
         equalized = ox.equalizer(ox.front_end(sector["samples"], ox.DEFAULT_WIDTHS), sector["fields"]["taps"], ox.DEFAULT_WIDTHS)
-        step = sector["fields"]["step"] / oc.ONE
-        start = int(round((model.ideal_time[0] % step) * oc.ONE))
-        rows = [run_sector(sector, model, equalized, start, program) for program in programs]
+        rows = [run_sector(sector, model, equalized, program) for program in programs]
         return sector["param"]["osr_milli"], rows, None
     except Exception as error:
         return None, None, "%s: %s\n%s" % (path, error, traceback.format_exc(limit=3))
@@ -97,7 +97,7 @@ def main():
     parser.add_argument("dumps")
     parser.add_argument("--designs", required=True)
     parser.add_argument("--expect", type=int, default=0)
-    parser.add_argument("--sweep", choices=("tracking", "gears", "leaders"), default="leaders")
+    parser.add_argument("--sweep", choices=("tracking", "gears", "leaders", "narrow"), default="leaders")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--summary")
     args = parser.parse_args()
@@ -130,7 +130,8 @@ def main():
             "slips": int(slips.sum()),
             "slipping": int(np.sum(slips > 0)),
             "median_rms": float(np.nanmedian(rms)),
-            "worst_rms": float(np.nanmax(rms)),
+            "clean_rms": float(np.nanmedian(rms[slips == 0])) if np.any(slips == 0) else float("nan"),
+            "worst_rms": float(np.nanmax(rms[slips == 0])) if np.any(slips == 0) else float("nan"),
             "rms_met": int(np.sum(rms <= 0.03)),
             "median_loss": float(np.nanmedian(loss)),
             "loss_met": int(np.sum(loss <= 0.5)),
@@ -139,12 +140,15 @@ def main():
         })
     order = sorted(range(len(table)), key=lambda i: (table[i]["slipping"], table[i]["slips"], table[i]["median_rms"]))
     print("Loop programs over %d sectors, Python datapath, best first (index 0 is the harness rule)" % len(outcomes))
-    print("%-5s %-44s %6s %6s %8s %8s %6s %8s %6s  %s" % ("index", "program", "slips", "in", "med RMS", "worst", "<=0.03",
-                                                          "med loss", "<=0.5", "median RMS by OSR band"))
+    print("RMS timing error from the instants; the no-slip columns take the sectors without a slip only")
+    print("%-5s %-44s %6s %6s %8s %8s %8s %6s %8s %6s  %s" % ("index", "program", "slips", "in", "med RMS", "no slip",
+                                                               "no slip", "<=0.03", "med loss", "<=0.5",
+                                                               "median RMS by OSR band"))
+    print("%-5s %-44s %6s %6s %8s %8s %8s" % ("", "", "", "", "", "median", "worst"))
     for i in order:
         row = table[i]
-        print("%-5d %-44s %6d %6d %8.4f %8.4f %6d %8.2f %6d  %s" % (
-            i, row["label"], row["slips"], row["slipping"], row["median_rms"], row["worst_rms"],
+        print("%-5d %-44s %6d %6d %8.4f %8.4f %8.4f %6d %8.2f %6d  %s" % (
+            i, row["label"], row["slips"], row["slipping"], row["median_rms"], row["clean_rms"], row["worst_rms"],
             row["rms_met"], row["median_loss"], row["loss_met"], " ".join("%.4f" % v for v in row["band_rms"])))
     if args.summary:
         with open(args.summary, "w") as handle:

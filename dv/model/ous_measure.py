@@ -110,3 +110,60 @@ class Measurement:
     def sync_index(self):
         """Expected baud index of the mark's last bit, from the first window."""
         return self.model.sync_last + self.windows[0][1]
+
+
+def instant_errors(model, stamps, pairs):
+    """Timing error in T of every paired baud, from the block's own stamps.
+
+    A stamp is sample index x 64 + mu, the instant that the interpolator
+    used, and the truth is the bit's channel instant plus the equalizer
+    delay, so a static offset stays in the error.
+    """
+    if len(pairs) == 0:
+        return np.array([])
+    k, j = pairs[:, 0], pairs[:, 1]
+    return (np.asarray(stamps, dtype=float)[k] / 64.0 - model.ideal_time[j]) / model.spb
+
+
+def phase_error(model, t):
+    """Instant t against the nearest true baud instant, in T, and the local period."""
+    ideal = model.ideal_time
+    j = int(np.clip(np.searchsorted(ideal, t), 1, len(ideal) - 2))
+    if abs(ideal[j - 1] - t) < abs(ideal[j] - t):
+        j -= 1
+    j = max(j, 1)
+    period = (ideal[j + 1] - ideal[j - 1]) / 2.0
+    return float(np.remainder((t - ideal[j]) / period + 0.5, 1.0) - 0.5), period
+
+
+def _phase_and_rate(model, stamps, steps, k, one):
+    phase, period = phase_error(model, stamps[k] / 64.0)
+    return phase, float((steps[k] / one / period - 1.0) * 1e6)
+
+
+def handoff(model, stamps, steps, epochs, tracking, limit, one=1 << 22):
+    """Acquisition's phase and frequency error against the channel.
+
+    The hand-off baud is the first one of a new epoch (the zero-phase start),
+    or the first tracking baud where there was none. The errors are read at
+    baud `limit`, the last one the requirement allows, because the NCO can
+    take a few bauds to absorb the jump through its carry, and the loop's
+    first result arrives nine beats after the hand-off. The phase error is
+    taken against the nearest true instant, since the preamble fixes the
+    phase modulo one baud, and the frequency error compares the NCO step
+    with the channel's local bit period there.
+    """
+    epochs = np.asarray(epochs)
+    changed = np.nonzero(epochs != epochs[0])[0] if len(epochs) else []
+    track = np.nonzero(np.asarray(tracking))[0] if len(epochs) else []
+    if len(changed):
+        k = int(changed[0])
+    elif len(track):
+        k = int(track[0])
+    else:
+        return {"handoff_baud": -1, "zero_phase_start": 0}
+    result = {"handoff_baud": k, "zero_phase_start": int(len(changed) > 0)}
+    result["handoff_phase"], result["handoff_ppm"] = _phase_and_rate(model, stamps, steps, k, one)
+    if k <= limit < len(stamps):
+        result["acq_phase"], result["acq_ppm"] = _phase_and_rate(model, stamps, steps, limit, one)
+    return result

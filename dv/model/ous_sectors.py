@@ -19,11 +19,13 @@ PREAMBLE_BITS = 256
 DATA_BITS = 4096
 HANDOFF = 16
 
-# Residual frequency error left to tracking in bypass mode, standing in for
-# the acquisition estimate
+# In acquisition bypass the zone step carries the written frequency offset
+# and a residual error drawn from this range, standing in for an estimate.
+# With acquisition in front the zone step is the nominal OSR.
 RESIDUAL_PPM = 100
 
 OSR_SET = (1250, 2000, 3330)
+SNR_SWEEP = (16.0, 19.0, 22.0)
 
 # Loop bandwidth per gear, as the fraction of a phase error removed per NCO
 # beat, or per baud where per_baud is set, and the integral gain as a
@@ -70,10 +72,22 @@ def program_loop(words, design, osr_milli, pw50_centi, loop=None):
     return words, shifts
 
 
-def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, lead, snr=None, speed=None):
+def preamble_lead(delay, osr_milli, draw):
+    """Samples from the gate to bit 0, before the channel's random fraction.
+
+    The equalized bit 0 (bit 0 plus the equalizer delay) falls up to one
+    baud and two samples ahead of the gate, so the preamble is there from
+    baud 0 on and the NCO meets it at a random phase. Samples before the
+    gate keep the channel's idle level, as a gap after an earlier sector.
+    """
+    return -int(math.ceil(delay)) - 1 - int(draw) % int(math.ceil(osr_milli / 1000.0))
+
+
+def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, draw, snr=None, speed=None, bypass=False, acq=None):
     snr = SNR_DB if snr is None else snr
     speed = SPEED_PPM if speed is None else speed
-    words, design = oc.make_zone(osr, pw50, PEAK_LSB, snr, HANDOFF, LOOP["gears"], step_ratio)
+    words, design = oc.make_zone(osr, pw50, PEAK_LSB, snr, HANDOFF, LOOP["gears"], step_ratio, bypass, acq)
+    lead = preamble_lead(design["delay"], osr, draw)
     words, design["shifts"] = program_loop(words, design, osr, pw50)
     sector = {
         "id": sid,
@@ -107,7 +121,7 @@ def _record(arguments):
     return sector_record(*arguments)
 
 
-def target_set(count, seed, reduced, jobs=1):
+def target_set(count, seed, reduced, jobs=1, bypass=False, snr=None, acq=None):
     """Random sectors; the reduced set cycles the three OSR corners."""
     rng = np.random.default_rng(seed)
     calls = []
@@ -120,16 +134,16 @@ def target_set(count, seed, reduced, jobs=1):
         freq = int(rng.integers(-2500, 2501))
         clock = int(rng.integers(-500, 501))
         residual = rng.uniform(-RESIDUAL_PPM, RESIDUAL_PPM) * 1e-6
-        lead = int(rng.integers(32, 64))
-        step_ratio = (1.0 + residual) / (1.0 + freq * 1e-6)
-        calls.append((sid, seed * 100000 + sid, osr, pw50, freq, clock, step_ratio, lead))
+        draw = int(rng.integers(32, 64))
+        step_ratio = (1.0 + residual) / (1.0 + freq * 1e-6) if bypass else 1.0
+        calls.append((sid, seed * 100000 + sid, osr, pw50, freq, clock, step_ratio, draw, snr, None, bypass, acq))
     if jobs > 1:
         with ProcessPoolExecutor(jobs) as pool:
             return list(pool.map(_record, calls, chunksize=16))
     return [_record(call) for call in calls]
 
 
-def ppm_set(per_point, seed):
+def ppm_set(per_point, seed, bypass=False):
     """Clock offset sweep at a nominal zone step, no written frequency offset."""
     rng = np.random.default_rng(seed)
     records = []
@@ -138,9 +152,19 @@ def ppm_set(per_point, seed):
         for ppm in range(0, 501, 100):
             for _ in range(per_point):
                 pw50 = int(rng.integers(160, 261))
-                lead = int(rng.integers(32, 64))
-                records.append(sector_record(sid, seed * 100000 + sid, osr, pw50, 0, ppm, 1.0, lead, speed=0))
+                draw = int(rng.integers(32, 64))
+                records.append(sector_record(sid, seed * 100000 + sid, osr, pw50, 0, ppm, 1.0, draw, speed=0, bypass=bypass))
                 sid += 1
+    return records
+
+
+def snr_set(per_point, seed, bypass=False, jobs=1):
+    """The reduced set's draws at each input SNR of SNR_SWEEP."""
+    records = []
+    for index, snr in enumerate(SNR_SWEEP):
+        for sector, words, info in target_set(per_point, seed + index, True, jobs, bypass, snr):
+            sector = dict(sector, id=sector["id"] + index * per_point)
+            records.append((sector, words, dict(info, snr=snr)))
     return records
 
 
@@ -160,7 +184,7 @@ def write(records, list_path, design_path, chunks=1):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("kind", choices=("targets", "reduced", "ppm"))
+    parser.add_argument("kind", choices=("targets", "reduced", "ppm", "snr"))
     parser.add_argument("--count", type=int, default=12)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--list", required=True)
@@ -168,11 +192,20 @@ def main():
     parser.add_argument("--chunks", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--only", type=int, help="keep this sector alone, for a replay")
+    parser.add_argument("--bypass", type=int, default=0, help="1 puts the zones in acquisition bypass")
+    parser.add_argument("--acq", default="", help="settle,window,lag in place of the harness values")
     args = parser.parse_args()
+    bypass = bool(args.bypass)
+    acq = tuple(int(v) for v in args.acq.split(",")) if args.acq else None
+    if acq and len(acq) != 3:
+        print("error: --acq takes settle,window,lag")
+        return 1
     if args.kind == "ppm":
-        records = ppm_set(args.count, args.seed)
+        records = ppm_set(args.count, args.seed, bypass)
+    elif args.kind == "snr":
+        records = snr_set(args.count, args.seed, bypass, args.jobs)
     else:
-        records = target_set(args.count, args.seed, args.kind == "reduced", args.jobs)
+        records = target_set(args.count, args.seed, args.kind == "reduced", args.jobs, bypass, acq=acq)
     if args.only is not None:
         records = [r for r in records if r[0]["id"] == args.only]
         if not records:

@@ -10,6 +10,8 @@ import tempfile
 
 import numpy as np
 
+import ous_acq as oa
+import ous_bounds as ob
 import ous_common as oc
 import ous_fixed as ox
 import ous_float as of
@@ -25,6 +27,13 @@ CLEAN_SNR_MIN = 20.0
 # The cubic interpolator's own error reads as up to about 0.02 T at OSR 1.25
 FLOOR_MAX = 0.02
 NOISY = (3, 4, 5)
+
+# Acquisition of a clean preamble leaves up to about 100 ppm and 0.03 T on
+# these sectors. A sign or scale slip would show as several times either.
+ACQ_BAUD = 120
+NOISE_TRIALS = 20
+CLEAN_ACQ_PHASE = 0.05
+CLEAN_ACQ_PPM = 150
 
 
 def selftest_records():
@@ -135,6 +144,7 @@ def run(dumps, designs, checks):
         spb = sector["param"]["spb"]
         offset = 0.05
         sector["fields"]["handoff"] = 0xFFFF
+        sector["fields"]["bypass"] = 1
         step = sector["fields"]["step"] / oc.ONE
         start = int(round(((model.ideal_time[0] + offset * spb) % step) * oc.ONE))
         run_out = ox.FixedLoop(sector, start_phase=start).run()
@@ -148,16 +158,75 @@ def run(dumps, designs, checks):
         checks.check("timing estimate, sector %d" % sid, abs(estimate - true) < 0.01 and measure.slips == 0,
                      "true %.4f T, estimated %.4f T, %d slips" % (true, estimate, measure.slips))
 
+        # The stamps truncate the instant to 1/64 sample
+        stamped = om.instant_errors(model, run_out["stamps"], measure.pairs)
+        exact = (run_out["times"][k] - model.ideal_time[j]) / spb
+        short = exact - stamped
+        ok = bool(np.all(np.floor(run_out["times"] * 64.0) == run_out["stamps"]))
+        ok = ok and short.min() >= -1e-9 and short.max() < 1.0 / 64.0 / spb
+        checks.check("timing error from stamps, sector %d" % sid, ok,
+                     "%.4f T RMS, %.4f T to %.4f T short of the exact instants" % (
+                         np.sqrt(np.mean(stamped**2)), short.min(), short.max()))
+
     # Reading with no timing error at all
     for sid in CLEAN + NOISY:
         sector = copy.deepcopy(sectors[sid])
         model = of.FloatModel(sector, designs[str(sid)]["delay"])
         sector["fields"]["handoff"] = 0xFFFF
+        sector["fields"]["bypass"] = 1
         step = sector["fields"]["step"] / oc.ONE
         run_out = ox.FixedLoop(sector, start_phase=int(round((model.ideal_time[0] % step) * oc.ONE))).run()
         measure = om.Measurement(model, ox.stream_to_z(run_out["stream"], ox.DEFAULT_WIDTHS), run_out["bits"])
         floor = float(np.sqrt(np.mean(measure.timing_errors() ** 2))) if measure.ok else float("nan")
         checks.check("timing floor, sector %d" % sid, floor < FLOOR_MAX, "%.4f T RMS read with no error" % floor)
+
+    # Acquisition on a clean preamble, where noise cannot hide a sign or scale
+    # slip. The jump is judged where it is aimed, the instant of the first
+    # baud after the hand-off beat had the whole jump been applied, because
+    # the NCO may hold part of it in its carry.
+    for sid in CLEAN:
+        sector = sectors[sid]
+        model = of.FloatModel(sector, designs[str(sid)]["delay"])
+        run_out = ox.FixedLoop(sector).run()
+        decision = run_out["acquisition"]
+        found = om.handoff(model, run_out["stamps"], run_out["steps"], run_out["epochs"], run_out["tracking"], ACQ_BAUD)
+        if decision["outcome"] != "handoff" or not found["zero_phase_start"]:
+            checks.check("acquisition on a clean preamble, sector %d" % sid, False, "outcome %s" % decision["outcome"])
+            continue
+        k = found["handoff_baud"]
+        step = min(max(sector["fields"]["step"], oc.STEP_MIN), oc.STEP_MAX)
+        aimed = run_out["times"][k - 1] + (step + decision["jump"]) / oc.ONE
+        j = int(np.argmin(np.abs(model.ideal_time - aimed)))
+        period = (model.ideal_time[j + 1] - model.ideal_time[j - 1]) / 2.0
+        phase = (aimed - model.ideal_time[j]) / period
+        ppm = (decision["step"] / oc.ONE / period - 1.0) * 1e6
+        checks.check("acquisition on a clean preamble, sector %d" % sid,
+                     abs(phase) < CLEAN_ACQ_PHASE and abs(ppm) < CLEAN_ACQ_PPM,
+                     "jump aimed %.4f T and step %.0f ppm off at baud %d; at baud %d the NCO is %.4f T off" % (
+                         phase, ppm, k, ACQ_BAUD, found.get("acq_phase", float("nan"))))
+
+    # Magnitude floor against clean preambles and against noise alone
+    floor = sectors[CLEAN[0]]["fields"]["min_magnitude"]
+    clean = [ox.FixedLoop(sectors[sid]).run()["acquisition"]["magnitude"] for sid in CLEAN]
+    sector = sectors[CLEAN[0]]
+    rng = np.random.default_rng(11)
+    sigma = np.sqrt(oc.noise_variance(osec.PEAK_LSB, 16.0, sector["param"]["spb"]))
+    noise = []
+    for _ in range(NOISE_TRIALS):
+        codes = np.clip(np.floor(rng.normal(0.0, sigma, len(sector["samples"])) + 0.5), -32, 31).astype(np.int64)
+        equalized = ox.equalizer(ox.front_end(codes, ox.DEFAULT_WIDTHS), sector["fields"]["taps"], ox.DEFAULT_WIDTHS)
+        unit = oa.Acquisition(sector["fields"], oc.STEP_MIN, oc.STEP_MAX)
+        start = -8 * sector["adc_first"]
+        noise.append(unit.decide(equalized, start, len(equalized) - start)["magnitude"])
+    checks.check("magnitude floor %d" % floor, min(clean) >= 2 * floor and max(noise) * 4 <= floor,
+                 "clean preambles %s, noise alone at 16 dB at most %d in %d trials" % (clean, max(noise), NOISE_TRIALS))
+
+    # The bound against a maximum-likelihood estimator on a synthetic tone
+    bound = ob.bounds(2.0, 16.0, 96)
+    ppm, phase = ob.simulate(2.0, 16.0, 96, 400, seed=5)
+    ok = 0.9 < ppm / bound["ppm"] < 1.3 and 0.9 < phase / bound["phase_handoff"] < 1.3
+    checks.check("Cramer-Rao bound against an ML estimate", ok,
+                 "bound %.0f ppm and %.4f T, estimate %.0f ppm and %.4f T" % (bound["ppm"], bound["phase_handoff"], ppm, phase))
 
     # Damaged dump refused
     with tempfile.TemporaryDirectory() as folder:

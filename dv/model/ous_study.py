@@ -9,6 +9,7 @@ from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
 
+import ous_bounds as ob
 import ous_common as oc
 import ous_fixed as ox
 import ous_float as of
@@ -57,14 +58,11 @@ def _loop_job(arguments):
         sector, delay = _load(path, designs)
         model = of.FloatModel(sector, delay)
         reference = model.output_snr()
-        step = sector["fields"]["step"] / oc.ONE
-        start = (model.ideal_time[0] % step)
         rows = []
         for name, values in LOOP_SWEEP.items():
             for value in values:
                 widths = {name: value}
-                frac = value if name == "frac" else ox.DEFAULT_WIDTHS["frac"]
-                run = ox.FixedLoop(sector, widths, start_phase=int(round(start * (1 << frac)))).run()
+                run = ox.FixedLoop(sector, widths).run()
                 measure = om.Measurement(model, ox.stream_to_z(run["stream"], ox.DEFAULT_WIDTHS), run["bits"])
                 loss = reference - measure.output_snr() if measure.ok else float("nan")
                 rows.append((name, value, loss))
@@ -142,9 +140,65 @@ def ppm(args, designs, paths):
     return 0
 
 
+def snr(args, designs, paths):
+    with ProcessPoolExecutor(max(1, args.jobs)) as pool:
+        outcomes = list(pool.map(ot._job, [(p, designs, args.source) for p in paths]))
+    failures = [error for _, error in outcomes if error]
+    if failures:
+        for error in failures:
+            print("error: " + error)
+        return 1
+    results = [r for r, _ in outcomes]
+    title = "DUT ous_1r" if args.source == "dut" else "bit-true Python datapath (no RTL)"
+    print("Acquisition and tracking against input SNR, %s" % title)
+    print("input    sectors  hand-off  |phase| median  99th    aimed   |freq| median  99th     tracking RMS  slips  SNR loss")
+    print("SNR dB            by 120    T               T       median  ppm            ppm      median T      (in)   median dB")
+    table = []
+    for level in sorted({r["snr_in"] for r in results}):
+        group = [r for r in results if r["snr_in"] == level]
+        handed = [r for r in group if 0 <= r.get("handoff_baud", -1) <= ot.ACQ_BAUDS and not r.get("acq_fail", 0)]
+        phase = np.array([abs(r["acq_phase"]) for r in handed])
+        ppm_error = np.array([abs(r["acq_ppm"]) for r in handed])
+        aimed = np.array([abs(r["acq_aimed_phase"]) for r in handed if "acq_aimed_phase" in r])
+        rms = np.array([r["rms"] for r in group if "rms" in r])
+        loss = np.array([r["snr_loss"] for r in group if "snr_loss" in r])
+        slips = [r.get("slips", 0) for r in group]
+        row = {
+            "snr": level, "sectors": len(group), "handoff": len(handed),
+            "phase_median": float(np.median(phase)) if len(phase) else float("nan"),
+            "phase_99": float(np.percentile(phase, 99)) if len(phase) else float("nan"),
+            "aimed_median": float(np.median(aimed)) if len(aimed) else float("nan"),
+            "ppm_median": float(np.median(ppm_error)) if len(ppm_error) else float("nan"),
+            "ppm_99": float(np.percentile(ppm_error, 99)) if len(ppm_error) else float("nan"),
+            "rms_median": float(np.median(rms)) if len(rms) else float("nan"),
+            "slips": int(sum(slips)), "slipping": int(sum(1 for v in slips if v)),
+            "loss_median": float(np.median(loss)) if len(loss) else float("nan"),
+        }
+        table.append(row)
+        print("%6.1f  %7d  %8d  %13.4f  %6.4f  %6.4f  %13.0f  %7.0f  %12.4f  %5d (%d)  %8.2f" % (
+            level, row["sectors"], row["handoff"], row["phase_median"], row["phase_99"], row["aimed_median"], row["ppm_median"],
+            row["ppm_99"], row["rms_median"], row["slips"], row["slipping"], row["loss_median"]))
+    unmatched = [r for r in results if "rms" not in r]
+    if unmatched:
+        print("%d sectors could not be matched to the written bits" % len(unmatched))
+    window = results[0]["acq_window"] if results else 0
+    if window:
+        print()
+        settle = results[0]["acq_settle"]
+        print("Cramer-Rao bounds over the %d-baud window, one standard deviation, at PW50/T 2.0" % window)
+        for level in sorted({r["snr_in"] for r in results}):
+            b = ob.bounds(2.0, level, window, settle, ot.ACQ_BAUDS)
+            print("%6.1f dB: tone SNR %.2f dB, phase at the window end %.4f T and at baud %d %.4f T, frequency %.0f ppm" % (
+                level, b["tone_snr_db"], b["phase_handoff"], ot.ACQ_BAUDS, b["phase_baud"], b["ppm"]))
+    if args.summary:
+        with open(args.summary, "w") as handle:
+            json.dump(table, handle, indent=1)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("study", choices=("wordlength", "ppm"))
+    parser.add_argument("study", choices=("wordlength", "ppm", "snr"))
     parser.add_argument("dumps")
     parser.add_argument("--designs", required=True)
     parser.add_argument("--source", choices=("dut", "model"), default="dut")
@@ -160,6 +214,8 @@ def main():
         return 1
     if args.study == "wordlength":
         return wordlength(args, designs, paths)
+    if args.study == "snr":
+        return snr(args, designs, paths)
     return ppm(args, designs, paths)
 
 

@@ -9,6 +9,7 @@ from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
 
+import ous_acq as oa
 import ous_common as oc
 import ous_fixed as ox
 import ous_float as of
@@ -17,6 +18,11 @@ import ous_measure as om
 RMS_LIMIT = 0.03
 SNR_MARGIN = 0.5
 SYNC_PHASE_LIMIT = 1.0 / 32.0
+ACQ_BAUDS = 120
+ACQ_PHASE_LIMIT = 0.04
+ACQ_PPM_LIMIT = 100
+ACQ_SHARE = 0.99
+HELD_PHASE = 0.02
 SNR_BANDS = ((1.25, 1.70), (1.70, 2.60), (2.60, 3.331))
 
 
@@ -45,7 +51,14 @@ def stream_of(sector):
     return np.array(samples, dtype=float), np.array(bits, dtype=np.int64), bad, framing
 
 
-def analyze(path, designs, source, compare=False):
+def acquisition_outcome(run, registers):
+    if registers is None:
+        return run["acquisition"]["outcome"]
+    bits = registers["ACQ_STEP"] >> 26
+    return "deadline" if bits & 1 else "magnitude" if bits & 2 else "end" if bits & 4 else "no outcome bit"
+
+
+def analyze(path, designs, source, compare=False, fit=True):
     sector = oc.read_dump(path)
     sid = str(sector["id"])
     if sid not in designs:
@@ -60,56 +73,102 @@ def analyze(path, designs, source, compare=False):
         "pw50": param["pw50_centi"] / 100.0,
         "clock_ppm": param["clock_ppm"],
         "freq_ppm": param["freq_ppm"],
+        "snr_in": param["snr_centidb"] / 100.0,
         "snr_float": model.output_snr(),
+        "bypass": int(sector["fields"]["bypass"]),
+        "acq_window": int(sector["fields"]["window"]),
+        "acq_settle": int(sector["fields"]["settle"]),
         "misses": [],
     }
 
-    probe_misses = []
     if source == "model":
-        # Same zero-phase stand-in as the bench: an NCO instant on bit 0
-        step = sector["fields"]["step"] / oc.ONE
-        start = int(round((model.ideal_time[0] % step) * oc.ONE))
-        loop = ox.FixedLoop(sector, start_phase=start)
-        run = loop.run()
+        run = ox.FixedLoop(sector).run()
         samples = ox.stream_to_z(run["stream"], ox.DEFAULT_WIDTHS)
         decisions = run["bits"]
+        stamps = run["stamps"]
+        steps = run["steps"]
+        epochs = run["epochs"]
+        tracking = run["tracking"]
         bad = 0
         framing = []
         registers = None
     else:
         if not sector["out"]:
             raise oc.ParseError("%s: no stream beats" % path)
-        for name in ("SYNC_INDEX", "SYNC_TIME", "SECTOR_INFO", "STATUS"):
+        for name in ("SYNC_INDEX", "SYNC_TIME", "SECTOR_INFO", "STATUS", "ACQ_STEP", "ACQ_PHASE", "ACQ_MAG"):
             if name not in sector["reg"]:
                 raise oc.ParseError("%s: register %s missing" % (path, name))
         stream, decisions, bad, framing = stream_of(sector)
         samples = 4.0 * stream
         registers = sector["reg"]
-        if not param.get("probe_found", 0):
-            probe_misses = ["no NCO phase from the probe, sector placed at a random phase"]
+        inst = sector["inst"]
+        if len(inst) != len(stream):
+            raise oc.ParseError("%s: the instant monitor saw %d bauds and the stream holds %d" % (path, len(inst), len(stream)))
+        stamps = oc.instant_stamps(inst)
+        steps = inst[:, oc.INSTANT["step"]]
+        epochs = inst[:, oc.INSTANT["epoch"]]
+        tracking = inst[:, oc.INSTANT["track"]]
 
     if source == "dut" and compare:
-        step = sector["fields"]["step"] / oc.ONE
-        start = int(round((model.ideal_time[0] % step) * oc.ONE))
-        run = ox.FixedLoop(sector, start_phase=start).run()
+        run = ox.FixedLoop(sector).run()
 
         # Sample by sample over the bauds both runs made
         common = min(len(run["stream"]), len(stream))
-        differ = np.nonzero((run["stream"][:common] != stream[:common]) | (run["bits"][:common] != decisions[:common]))[0]
+        differ = np.nonzero((run["stream"][:common] != stream[:common]) | (run["bits"][:common] != decisions[:common])
+                            | (run["stamps"][:common] != stamps[:common]))[0]
         result["python_bauds"] = int(common)
         result["python_first_difference"] = int(differ[0]) if len(differ) else -1
+        if len(differ):
+            k = int(differ[0])
+            result["python_difference"] = "baud %d: RTL sample %d bit %d stamp %d, Python sample %d bit %d stamp %d" % (
+                k, stream[k], decisions[k], stamps[k], run["stream"][k], run["bits"][k], run["stamps"][k])
+
+        # Acquisition registers; after the reset ahead of a bypass sector they read 0
+        expected = (0, 0, 0) if run["acquisition"] is None else oa.Acquisition.registers(run["acquisition"])
+        got = tuple(registers[name] for name in ("ACQ_STEP", "ACQ_PHASE", "ACQ_MAG"))
+        if got != expected:
+            result["python_first_difference"] = 0
+            result["python_difference"] = "acquisition registers: RTL %08x %08x %08x, Python %08x %08x %08x" % (got + expected)
         check = om.Measurement(model, ox.stream_to_z(run["stream"], ox.DEFAULT_WIDTHS), run["bits"])
         if check.ok:
-            errors = check.timing_errors()
+            errors = om.instant_errors(model, run["stamps"], check.pairs)
             result["python_rms"] = float(np.sqrt(np.mean(errors**2))) if len(errors) else float("nan")
             result["python_snr"] = check.output_snr()
 
     misses = result["misses"]
-    misses.extend(probe_misses)
     for text in framing:
         misses.append("framing: " + text)
     if bad:
         misses.append("sector marked bad")
+
+    # Acquisition at the hand-off, against the channel's instants
+    handoff = om.handoff(model, stamps, steps, epochs, tracking, ACQ_BAUDS)
+    result.update(handoff)
+
+    # Where the jump was aimed: the hand-off baud had the whole jump been
+    # applied at once. The NCO holds back in its carry what would put an
+    # instant before the start of its beat.
+    if handoff["zero_phase_start"] and handoff["handoff_baud"] > 0:
+        jump = run["acquisition"]["jump"] if registers is None else oa.wrap(registers["ACQ_PHASE"], 32)
+        zone_step = min(max(sector["fields"]["step"], oc.STEP_MIN), oc.STEP_MAX)
+        aimed = stamps[handoff["handoff_baud"] - 1] / 64.0 + (zone_step + jump) / oc.ONE
+        result["acq_aimed_phase"] = om.phase_error(model, aimed)[0]
+    if not sector["fields"]["bypass"]:
+        if registers is not None:
+            result["acq_fail"] = (registers["SECTOR_INFO"] >> 19) & 1
+        else:
+            result["acq_fail"] = int(run["acquisition"]["outcome"] != "handoff")
+        if result["acq_fail"]:
+            misses.append("acquisition failed (%s)" % acquisition_outcome(run, registers))
+        if handoff["handoff_baud"] < 0:
+            misses.append("no hand-off to tracking")
+        elif handoff["handoff_baud"] > ACQ_BAUDS:
+            misses.append("hand-off at baud %d (limit %d)" % (handoff["handoff_baud"], ACQ_BAUDS))
+        elif not result["acq_fail"]:
+            if not abs(handoff["acq_phase"]) <= ACQ_PHASE_LIMIT:
+                misses.append("acquisition phase error %.4f T (limit %.2f)" % (handoff["acq_phase"], ACQ_PHASE_LIMIT))
+            if not abs(handoff["acq_ppm"]) <= ACQ_PPM_LIMIT:
+                misses.append("acquisition frequency error %.0f ppm (limit %d)" % (handoff["acq_ppm"], ACQ_PPM_LIMIT))
 
     measure = om.Measurement(model, samples, decisions)
     if not measure.ok:
@@ -117,8 +176,12 @@ def analyze(path, designs, source, compare=False):
         return result
     result["snr_dut"] = measure.output_snr()
     result["snr_loss"] = result["snr_float"] - result["snr_dut"]
-    errors = measure.timing_errors()
+    errors = om.instant_errors(model, stamps, measure.pairs)
     result["rms"] = float(np.sqrt(np.mean(errors**2))) if len(errors) else float("nan")
+    result["mean_error"] = float(np.mean(errors)) if len(errors) else float("nan")
+    if fit:
+        fitted = measure.timing_errors()
+        result["rms_fit"] = float(np.sqrt(np.mean(fitted**2))) if len(fitted) else float("nan")
     result["slips"] = measure.slips
     if result["snr_loss"] > SNR_MARGIN:
         misses.append("output SNR %.2f dB below the model (limit %.1f)" % (result["snr_loss"], SNR_MARGIN))
@@ -149,8 +212,9 @@ def analyze(path, designs, source, compare=False):
 def _job(arguments):
     path, designs, source = arguments[:3]
     compare = arguments[3] if len(arguments) > 3 else False
+    fit = arguments[4] if len(arguments) > 4 else True
     try:
-        return analyze(path, designs, source, compare), None
+        return analyze(path, designs, source, compare, fit), None
     except Exception as error:
         return None, "%s: %s\n%s" % (path, error, traceback.format_exc(limit=3))
 
@@ -160,12 +224,49 @@ def summarize(results, source):
         return np.array([r[name] for r in results if name in r and not np.isnan(r[name])])
 
     rows = []
-    rows.append(("acquisition phase error", "<= 4% of T in 99% of sectors", "not measured: acquisition not built", ""))
-    rows.append(("acquisition frequency error", "<= 100 ppm in 99% of sectors", "not measured: acquisition not built", ""))
+    acquiring = [r for r in results if not r.get("bypass", 0)]
+    if not acquiring:
+        rows.append(("acquisition phase error", "<= 4% of T in 99% of sectors", "not measured: zones in acquisition bypass", ""))
+        rows.append(("acquisition frequency error", "<= 100 ppm in 99% of sectors", "not measured: zones in acquisition bypass", ""))
+    else:
+        def acquired(r, name, limit):
+            return (r.get("handoff_baud", -1) >= 0 and r["handoff_baud"] <= ACQ_BAUDS and not r.get("acq_fail", 0)
+                    and abs(r.get(name, np.inf)) <= limit)
+
+        need = int(np.ceil(ACQ_SHARE * len(acquiring)))
+        phase = np.array([abs(r["acq_phase"]) for r in acquiring if "acq_phase" in r])
+        ppm = np.array([abs(r["acq_ppm"]) for r in acquiring if "acq_ppm" in r])
+        late = sum(1 for r in acquiring if r.get("handoff_baud", -1) < 0 or r["handoff_baud"] > ACQ_BAUDS)
+        failed = sum(1 for r in acquiring if r.get("acq_fail", 0))
+        tail = "; %d failed, %d without hand-off by baud %d" % (failed, late, ACQ_BAUDS)
+        meet = sum(1 for r in acquiring if acquired(r, "acq_phase", ACQ_PHASE_LIMIT))
+        rows.append(("acquisition phase error", "<= 4% of T by baud 120 in 99% of sectors",
+                     "median %.4f T, 99th percentile %.4f T%s" % (np.median(phase), np.percentile(phase, 99), tail)
+                     if len(phase) else "no hand-off" + tail,
+                     "%d/%d (need %d)" % (meet, len(acquiring), need)))
+        aimed = np.array([abs(r["acq_aimed_phase"]) for r in acquiring if "acq_aimed_phase" in r])
+        if len(aimed):
+            held = sum(1 for r in acquiring if "acq_aimed_phase" in r and "acq_phase" in r
+                       and abs(r["acq_phase"] - r["acq_aimed_phase"]) > HELD_PHASE)
+            rows.append(("  where the jump was aimed", "", "median %.4f T, 99th percentile %.4f T; %d sectors more than %.2f T"
+                         " from it at baud %d" % (np.median(aimed), np.percentile(aimed, 99), held, HELD_PHASE, ACQ_BAUDS),
+                         "%d/%d" % (int(np.sum(aimed <= ACQ_PHASE_LIMIT)), len(acquiring))))
+        meet = sum(1 for r in acquiring if acquired(r, "acq_ppm", ACQ_PPM_LIMIT))
+        rows.append(("acquisition frequency error", "<= 100 ppm by baud 120 in 99% of sectors",
+                     "median %.0f ppm, 99th percentile %.0f ppm" % (np.median(ppm), np.percentile(ppm, 99))
+                     if len(ppm) else "no hand-off",
+                     "%d/%d (need %d)" % (meet, len(acquiring), need)))
     rms = figure("rms")
     if len(rms):
         meet = int(np.sum(rms <= RMS_LIMIT))
-        rows.append(("tracking RMS timing error", "<= 0.030 T", "median %.4f T, worst %.4f T" % (np.median(rms), rms.max()), "%d/%d" % (meet, len(results))))
+        steady = np.array([r["rms"] for r in results if r.get("slips", 1) == 0 and not np.isnan(r["rms"])])
+        text = "median %.4f T, worst %.4f T" % (np.median(rms), rms.max())
+        if len(steady):
+            text += "; without a slip median %.4f T, worst %.4f T" % (np.median(steady), steady.max())
+        rows.append(("tracking RMS timing error", "<= 0.030 T", text, "%d/%d" % (meet, len(results))))
+        fit = figure("rms_fit")
+        if len(fit):
+            rows.append(("  cross-check: group fit", "", "median %.4f T, worst %.4f T" % (np.median(fit), fit.max()), ""))
     slips = figure("slips")
     rows.append(("cycle slips", "none", "%d in %d sectors" % (int(slips.sum()), int(np.sum(slips > 0))), "%d/%d" % (int(np.sum(slips == 0)), len(results))))
     for low, high in SNR_BANDS:
@@ -204,6 +305,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--summary")
     parser.add_argument("--compare", action="store_true", help="also run the Python datapath on each dump")
+    parser.add_argument("--no-fit", action="store_true", help="leave out the group-fit cross-check of the timing error")
     args = parser.parse_args()
 
     with open(args.designs) as handle:
@@ -217,7 +319,7 @@ def main():
         return 1
 
     with ProcessPoolExecutor(max(1, args.jobs)) as pool:
-        outcomes = list(pool.map(_job, [(p, designs, args.source, args.compare) for p in paths]))
+        outcomes = list(pool.map(_job, [(p, designs, args.source, args.compare, not args.no_fit) for p in paths]))
     failures = [error for _, error in outcomes if error]
     results = [result for result, _ in outcomes if result]
     if failures:
@@ -226,7 +328,10 @@ def main():
         return 1
 
     title = "DUT ous_1r" if args.source == "dut" else "bit-true Python datapath (no RTL)"
-    print("Targets over %d sectors, %s, acquisition bypass" % (len(results), title))
+    bypassed = sum(r["bypass"] for r in results)
+    mode = ("acquisition in front" if bypassed == 0 else "acquisition bypass" if bypassed == len(results)
+            else "%d sectors in acquisition bypass" % bypassed)
+    print("Targets over %d sectors, %s, %s, bit 0 at a random phase" % (len(results), title, mode))
     rows = summarize(results, args.source)
     widths = [max(len(row[i]) for row in rows) for i in range(4)]
     header = ("target", "requirement", "measured", "met")
@@ -244,12 +349,12 @@ def main():
             table = np.array(pairs)
             difference = np.abs(table[:, 0] - table[:, 1])
             same = [r for r in results if r.get("python_first_difference", 0) == -1]
-            print("RTL against the Python datapath: %d of %d sectors bit-exact in samples and decisions over the bauds both made"
-                  % (len(same), len(results)))
+            print("RTL against the Python datapath: %d of %d sectors bit-exact in samples, decisions and baud stamps"
+                  " over the bauds both made" % (len(same), len(results)))
             for r in results:
                 if r.get("python_first_difference", -1) >= 0:
-                    print("  sector %d seed %d: first difference at baud %d of %d"
-                          % (r["id"], r["seed"], r["python_first_difference"], r["python_bauds"]))
+                    print("  sector %d seed %d: first difference at %s of %d"
+                          % (r["id"], r["seed"], r.get("python_difference", "?"), r["python_bauds"]))
             close = int(np.sum((difference <= 0.005) & (np.abs(table[:, 2] - table[:, 3]) <= 0.05)))
             print("RTL against the Python datapath on the same dumps: %d of %d sectors within 0.005 T RMS and 0.05 dB;"
                   " largest differences %.4f T and %.2f dB"
@@ -258,8 +363,9 @@ def main():
             print("RTL against the Python datapath: no sector could be compared")
 
     misses = [(r, text) for r in results for text in r["misses"]]
+    missing = sum(1 for r in results if r["misses"])
     print()
-    print("Misses: %d" % len(misses))
+    print("Misses: %d in %d of %d sectors" % (len(misses), missing, len(results)))
     for r, text in misses:
         print("  sector %d seed %d (OSR %.3f, PW50/T %.2f): %s" % (r["id"], r["seed"], r["osr"], r["pw50"], text))
 
@@ -267,13 +373,17 @@ def main():
         with open(args.summary, "w") as handle:
             json.dump({"rows": rows, "results": results}, handle, indent=1, default=float)
 
-    # A missed target is a known issue; a sample that differs from the Python
-    # datapath is a fault, and so is a comparison that could not run
+    # A missed target is a known issue, listed and counted but not failed. A
+    # sample that differs from the Python datapath is a fault, and so is a
+    # comparison that could not run.
     if args.compare:
         exact = [r for r in results if r.get("python_first_difference", 0) == -1]
-        print("targets: %d passed, %d failed" % (len(exact), len(results) - len(exact)))
+        print("bit-exact: %d passed, %d failed (sectors equal to the Python datapath); requirement targets missed in %d of %d sectors"
+              % (len(exact), len(results) - len(exact), missing, len(results)))
         if len(exact) != len(results) or not results:
             return 1
+    else:
+        print("requirement targets missed in %d of %d sectors" % (missing, len(results)))
     return 0
 
 

@@ -109,11 +109,6 @@ class ous_tgt_sector;
     return null;
   endfunction
 
-  // Equalizer delay of the zone design, in samples
-  function real delay();
-    return real'(delay_micro) * 1.0e-6;
-  endfunction
-
   function void apply(ous_channel ch);
     ch.reseed(seed);
     ch.settle();

@@ -163,38 +163,6 @@ module ous_tgt_tb;
     apb_write(OUS_REG_DROPOUT_CTRL, 32'h0);
   endtask
 
-  // One-beat sector with the loop open and the sync window on baud 0, so
-  // SYNC_TIME returns the NCO's first instant. Until the next sector closes
-  // the loop, the NCO instants then run on exactly at the zone step.
-  task automatic probe_phase(input ous_tgt_sector s, output real instant, output bit found);
-    ous_tgt_sector probe;
-    logic [31:0] value;
-    int drained;
-    longint start;
-    probe = new();
-    probe.id = s.id;
-    probe.zone = s.zone;
-    probe.zone[OUS_ZW_ACQ_MODE] = 32'h0001_FFFF;
-    apb_write(OUS_REG_SYNC_CTRL, 32'h1 | (32'd32 << OUS_SYNC_TOL_LSB));
-    apb_write(OUS_REG_SYNC_WINDOW, 32'h0001_0000);
-    load_zone(probe);
-    start = adc_count + 2;
-    gate_start = start;
-    gate_stop = start + 1;
-    drained = 0;
-    while (tlast_count < tlast_expected + 1) begin
-      @(posedge clk);
-      drained++;
-      if (drained > DRAIN_LIMIT) $fatal(1, "no TLAST for the probe of sector %0d", s.id);
-    end
-    tlast_expected++;
-    apb_read(OUS_REG_SECTOR_INFO, value);
-    found = value[OUS_SI_SYNC_FOUND];
-    apb_read(OUS_REG_SYNC_TIME, value);
-    instant = real'(start * 8) + real'(value[21:0]) / 64.0;
-    apb_write(OUS_REG_STATUS, 32'hFFFF_FFFF);
-  endtask
-
   initial begin
     string list_file;
     string out_dir;
@@ -204,11 +172,6 @@ module ous_tgt_tb;
     int drained;
     longint gate_beat;
     longint gate_end;
-    longint instants;
-    real probe_instant;
-    real step;
-    real first_instant;
-    bit probe_found;
     logic [31:0] value;
     ous_tgt_sector s;
 
@@ -251,21 +214,18 @@ module ous_tgt_tb;
       rst_n <= 1'b1;
       wait_beats(8);
       s.apply(channel);
-      probe_phase(s, probe_instant, probe_found);
       load_globals(s);
       load_zone(s);
 
-      // Bit 0 is placed so that its ideal instant falls on an NCO instant,
-      // standing in for the zero-phase start of acquisition
+      // Bit 0 begins lead samples from the gate plus a random fraction. The
+      // lead is negative, so the equalized preamble is there from baud 0, and
+      // the NCO, which restarts at phase 0 after the reset, meets it at a
+      // random phase.
       beat_log.delete();
       stream_log.delete();
+      ous_instant_pkg::log.delete();
       gate_beat = adc_count + HISTORY_BEATS + 2;
-      step = real'(s.zone[OUS_ZW_STEP][23:0]) / 4194304.0;
-      instants =
-          longint'($rtoi($ceil((real'(gate_beat * 8 + longint'(s.lead)) - probe_instant) / step)));
-      first_instant = probe_instant + real'(instants) * step;
-      if (probe_found) channel.start_sector_at(first_instant - s.delay());
-      else channel.start_sector(gate_beat * 8 + longint'(s.lead));
+      channel.start_sector(gate_beat * 8 + longint'(s.lead));
       gate_end = longint'($rtoi(channel.get_instant(channel.num_bits() - 1))) / 8 + TAIL_BEATS;
       record_start = gate_beat - HISTORY_BEATS;
       gate_stop = gate_end;
@@ -285,7 +245,6 @@ module ous_tgt_tb;
       fd = $fopen($sformatf("%s/sector_%0d.txt", out_dir, s.id), "w");
       if (fd == 0) $fatal(1, "cannot write into %s", out_dir);
       s.dump_channel(fd, channel, gate_beat);
-      $fdisplay(fd, "param probe_found %0d", probe_found);
       foreach (beat_log[b]) $fdisplay(fd, "adc %0d %012h", b - gate_beat, beat_log[b]);
       foreach (stream_log[i])
       $fdisplay(
@@ -296,6 +255,19 @@ module ous_tgt_tb;
           stream_log[i].keep,
           stream_log[i].last
       );
+      foreach (ous_instant_pkg::log[i])
+      $fdisplay(
+          fd,
+          "inst %0d %0d %0d %0d %0d %0d %0d %06h",
+          ous_instant_pkg::log[i].baud,
+          ous_instant_pkg::log[i].sample,
+          ous_instant_pkg::log[i].lane,
+          ous_instant_pkg::log[i].mu,
+          ous_instant_pkg::log[i].epoch,
+          ous_instant_pkg::log[i].track,
+          ous_instant_pkg::log[i].hold,
+          ous_instant_pkg::log[i].step
+      );
       apb_read(OUS_REG_SYNC_INDEX, value);
       $fdisplay(fd, "reg SYNC_INDEX %08h", value);
       apb_read(OUS_REG_SYNC_TIME, value);
@@ -304,6 +276,12 @@ module ous_tgt_tb;
       $fdisplay(fd, "reg SECTOR_INFO %08h", value);
       apb_read(OUS_REG_STATUS, value);
       $fdisplay(fd, "reg STATUS %08h", value);
+      apb_read(OUS_REG_ACQ_STEP, value);
+      $fdisplay(fd, "reg ACQ_STEP %08h", value);
+      apb_read(OUS_REG_ACQ_PHASE, value);
+      $fdisplay(fd, "reg ACQ_PHASE %08h", value);
+      apb_read(OUS_REG_ACQ_MAG, value);
+      $fdisplay(fd, "reg ACQ_MAG %08h", value);
       $fdisplay(fd, "done");
       $fclose(fd);
       apb_write(OUS_REG_STATUS, 32'hFFFF_FFFF);

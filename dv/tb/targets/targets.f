@@ -2,4 +2,6 @@
 +incdir+dv/tb
 +incdir+dv/tb/targets
 -f rtl/ous_1r.f
+dv/tb/targets/ous_instant_pkg.sv
+dv/tb/targets/ous_instant_mon.sv
 dv/tb/targets/ous_tgt_tb.sv

@@ -8,12 +8,16 @@ TGT_SECTORS ?= 48
 TGT_FULL_SECTORS ?= 2000
 TGT_JOBS ?= 2
 TGT_PPM_PER_POINT ?= 4
+TGT_SNR_PER_POINT ?= 48
 TGT_WL_SECTORS ?= 18
+TGT_BYPASS ?= 0
+# settle,window,lag of acquisition in place of the harness values, for example 8,96,3
+TGT_ACQ ?=
 
 TGT_BENCH := dv/tb/targets/targets.f
 TGT_CHANNEL := dv/tb/targets/chan.f
 
-.PHONY: targets targets-full targets-model targets-selftest targets-replay study-ppm study-wordlength
+.PHONY: targets targets-full targets-model targets-selftest targets-replay study-ppm study-wordlength study-bounds
 
 # $(call tgt_bench,RUNDIR): run the target bench on RUNDIR/sectors*.txt,
 # one simulator per list file, all in parallel
@@ -29,26 +33,28 @@ endef
 
 targets:
 	@rm -rf $(TGT_DIR)/reduced && mkdir -p $(TGT_DIR)/reduced/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" \
 	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/reduced/sectors.txt --designs $(TGT_DIR)/reduced/designs.json
 	$(call tgt_bench,$(TGT_DIR)/reduced)
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/reduced/dump \
 	  --designs $(TGT_DIR)/reduced/designs.json --expect $(TGT_SECTORS) --jobs $(TGT_JOBS) \
 	  --compare --summary $(TGT_DIR)/reduced/summary.json | tee $(TGT_DIR)/reduced/report.txt
 
+# The group-fit cross-check of the timing error runs on the reduced set
+# only, because it takes more than half of the report's time
 targets-full:
 	@rm -rf $(TGT_DIR)/full && mkdir -p $(TGT_DIR)/full/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(TGT_FULL_SECTORS) --seed $(TGT_SEED) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(TGT_FULL_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" \
 	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/full/sectors.txt --designs $(TGT_DIR)/full/designs.json
 	$(call tgt_bench,$(TGT_DIR)/full)
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/full/dump \
-	  --designs $(TGT_DIR)/full/designs.json --expect $(TGT_FULL_SECTORS) --jobs $(TGT_JOBS) --compare \
+	  --designs $(TGT_DIR)/full/designs.json --expect $(TGT_FULL_SECTORS) --jobs $(TGT_JOBS) --compare --no-fit \
 	  --summary $(TGT_DIR)/full/summary.json | tee $(TGT_DIR)/full/report.txt
 
 # The reduced set through the bit-true Python datapath instead of the RTL
 targets-model:
 	@rm -rf $(TGT_MODEL_DIR)/targets && mkdir -p $(TGT_MODEL_DIR)/targets/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" \
 	  --list $(TGT_MODEL_DIR)/targets/sectors.txt --designs $(TGT_MODEL_DIR)/targets/designs.json
 	@$(call sim_run,$(TGT_CHANNEL),ous_chan_dump,$(TGT_SEED),+sectors=$(TGT_MODEL_DIR)/targets/sectors.txt +out=$(TGT_MODEL_DIR)/targets/dump) \
 	  > $(TGT_MODEL_DIR)/targets/sim.log 2>&1 || { tail -20 $(TGT_MODEL_DIR)/targets/sim.log; exit 1; }
@@ -58,7 +64,7 @@ targets-model:
 
 study-ppm:
 	@rm -rf $(TGT_DIR)/ppm && mkdir -p $(TGT_DIR)/ppm/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py ppm --count $(TGT_PPM_PER_POINT) --seed $(TGT_SEED) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py ppm --count $(TGT_PPM_PER_POINT) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) \
 	  --chunks $(TGT_JOBS) --list $(TGT_DIR)/ppm/sectors.txt --designs $(TGT_DIR)/ppm/designs.json
 	$(call tgt_bench,$(TGT_DIR)/ppm)
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_study.py ppm $(TGT_DIR)/ppm/dump \
@@ -67,16 +73,28 @@ study-ppm:
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_study.py ppm $(TGT_DIR)/ppm/dump --source model \
 	  --designs $(TGT_DIR)/ppm/designs.json --jobs $(TGT_JOBS) \
 	  --summary $(TGT_DIR)/ppm/summary_model.json | tee $(TGT_DIR)/ppm/report_model.txt
+	@rm -rf $(TGT_DIR)/snr && mkdir -p $(TGT_DIR)/snr/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py snr --count $(TGT_SNR_PER_POINT) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) \
+	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/snr/sectors.txt --designs $(TGT_DIR)/snr/designs.json
+	$(call tgt_bench,$(TGT_DIR)/snr)
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_study.py snr $(TGT_DIR)/snr/dump \
+	  --designs $(TGT_DIR)/snr/designs.json --jobs $(TGT_JOBS) \
+	  --summary $(TGT_DIR)/snr/summary.json | tee $(TGT_DIR)/snr/report.txt
 
 study-wordlength:
 	@rm -rf $(TGT_MODEL_DIR)/wordlength && mkdir -p $(TGT_MODEL_DIR)/wordlength/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_WL_SECTORS) --seed $(TGT_SEED) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_WL_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) \
 	  --list $(TGT_MODEL_DIR)/wordlength/sectors.txt --designs $(TGT_MODEL_DIR)/wordlength/designs.json
 	@$(call sim_run,$(TGT_CHANNEL),ous_chan_dump,$(TGT_SEED),+sectors=$(TGT_MODEL_DIR)/wordlength/sectors.txt +out=$(TGT_MODEL_DIR)/wordlength/dump) \
 	  > $(TGT_MODEL_DIR)/wordlength/sim.log 2>&1 || { tail -20 $(TGT_MODEL_DIR)/wordlength/sim.log; exit 1; }
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_study.py wordlength $(TGT_MODEL_DIR)/wordlength/dump \
 	  --designs $(TGT_MODEL_DIR)/wordlength/designs.json --expect $(TGT_WL_SECTORS) --jobs $(TGT_JOBS) \
 	  --summary $(TGT_MODEL_DIR)/wordlength/summary.json | tee $(TGT_MODEL_DIR)/wordlength/report.txt
+
+# Cramer-Rao bounds of acquisition over the harness window and a shorter one
+study-bounds:
+	@$(TGT_PYTHON) dv/model/ous_bounds.py --snr 16 19 22
+	@$(TGT_PYTHON) dv/model/ous_bounds.py --window 96 --settle 8 --snr 16
 
 # Channel, model and measurement checked on channel-only dumps
 targets-selftest:
@@ -96,7 +114,7 @@ TGT_SET_COUNT = $(if $(filter full,$(TGT_SET)),$(TGT_FULL_SECTORS),$(TGT_SECTORS
 targets-replay:
 	@rm -rf $(TGT_DIR)/replay && mkdir -p $(TGT_DIR)/replay/dump
 	@$(TGT_PYTHON) dv/model/ous_sectors.py $(if $(filter full,$(TGT_SET)),targets,reduced) \
-	  --count $(TGT_SET_COUNT) --seed $(TGT_SEED) --jobs $(TGT_JOBS) --only $(TGT_ID) \
+	  --count $(TGT_SET_COUNT) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" --jobs $(TGT_JOBS) --only $(TGT_ID) \
 	  --list $(TGT_DIR)/replay/sectors.txt --designs $(TGT_DIR)/replay/designs.json
 	$(call tgt_bench,$(TGT_DIR)/replay)
 	@$(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/replay/dump --designs $(TGT_DIR)/replay/designs.json \
