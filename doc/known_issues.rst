@@ -11,29 +11,48 @@ Features not built
 ================================== ============================================
 item                               reason and state
 ================================== ============================================
-acquisition unit (ous_acq)         Not built. Zones run in acquisition-bypass
-                                   mode, where the loop closes from the zone
-                                   step at a programmed baud with no jump. The
-                                   rules the other units depend on are in the
-                                   datapath specification.
 ous_2r (second reader, joint       Not built. Its ports and zone fields are
 equalizer, reader offsets)         specified, and ous_itp already builds two
                                    interpolator banks, but the offsets are not
-                                   applied.
+                                   applied. ous_acq combines two readers when
+                                   READERS is 2, but no committed test runs
+                                   that path.
 ================================== ============================================
 
 Missed targets
 --------------
 
-The figures are on the results page, each with the make target that
-measured it. In acquisition-bypass mode at 16 dB input SNR the tracking
-RMS timing error, the cycle slips, the output SNR against the
-floating-point model and the sync fractional phase miss their targets in
-many sectors. The acquisition targets are not measured because acquisition
-is not built. The floating-point model's own output SNR is about 8 dB at
-this input SNR, so decision errors drive the Mueller-Muller detector, and
-the loop gains programmed by the harness are a choice of the harness, not
-part of the design.
+Every requirement target is missed at 16 dB input SNR with acquisition in
+front. The best figure below is from ``make targets-full`` (2,000
+sectors) unless it names another target, and the results page has the
+rest. The block and its Python copy agree bit for bit in every sector, so
+none of these is a datapath fault.
+
+============================ =============================== ==============================================
+target                       best figure                     reason
+============================ =============================== ==============================================
+acquisition phase error,     55.8 % of sectors (1,115),      The Cramer-Rao bound over the longest window
+4 % of T at baud 120 in      median 0.035 T. The first       allowed is 0.042 to 0.056 T at baud 120 (one
+99 % of sectors              attempt, a 96-baud window       standard deviation), 2.7 to 3.6 times what
+                             (``make targets                 99 % of sectors need. Some jumps also wait
+                             TGT_ACQ=8,96,3``), met 52 %     in the NCO's carry (see the weaknesses).
+                             of 48 sectors.
+acquisition frequency error, 11.5 % of sectors (230),        The Cramer-Rao bound is 583 to 787 ppm, 15 to
+100 ppm at baud 120 in 99 %  median 493 ppm. The first       20 times what 99 % of sectors need. The
+of sectors                   attempt met 6 % of 48 sectors.  estimate is close to the bound.
+tracking RMS timing error,   2 of 2,000 sectors; median      Tentative decisions at a model output SNR of
+0.03 T                       0.061 T without a slip          about 8 dB. At 22 dB input SNR the median is
+                                                             0.028 T (``make study-ppm``). A narrower
+                                                             tracking gear is worse (``make study-loop
+                                                             LOOP_SWEEP=narrow``).
+no cycle slips               1,453 of 2,000 sectors without  As above, the detector loses its gain when
+                             a slip                          the decisions fail.
+output SNR within 0.5 dB of  1,254 of 2,000 sectors; median  Slipping sectors, and about 0.2 dB of
+the model                    loss 0.25 dB without a slip     interpolator error at OSR 1.25.
+sync index exact             1,789 of 2,000 sectors          Slips and timing error ahead of the mark.
+sync fractional phase within 612 of 2,000 sectors, median    The timing error at the mark.
+1/32 T                       0.051 T
+============================ =============================== ==============================================
 
 Checks not run
 --------------
@@ -59,14 +78,18 @@ Murphi models of the protocol      Not written. The block's main job is not a
 Weaknesses
 ----------
 
-- Readback sectors of the top-level tests find the sync mark only because
-  bit 0 is placed on an NCO instant, as in the target harness. Without
-  acquisition, a sector started at a random phase can leave the loop near
-  half a baud for hundreds of bauds.
-- At 16 dB input SNR the loop slips in bypass mode, so the output SNR that
-  ``lms_pw50`` measures on the written bits falls within a sector with
-  fixed taps and with LMS alike. The test therefore compares the two runs
-  of the same sector rather than an absolute figure.
+- Readback sectors of the top-level tests place bit 0 on an NCO instant,
+  as the target harness did before it started sectors at a random phase.
+  Their sync-mark counts therefore do not show how often a sector at a
+  random phase finds its mark. The target harness gives that figure.
+- At 16 dB input SNR the loop slips, so the output SNR that ``lms_pw50``
+  measures on the written bits falls within a sector with fixed taps and
+  with LMS alike. The test therefore compares the two runs of the same
+  sector rather than an absolute figure. It runs its zone in acquisition
+  bypass, because in acquisition mode the sector that starts from taps
+  designed for PW50/T 1.6 on a 2.6 channel lost lock in both runs (tentative
+  bits agreeing with the written bits in 51 % of the last 1,024, seeds 42
+  and 43).
 - The runs from a random register state hold the reset released for two
   clock edges before the falling edge, so that the synchronized reset sees
   an edge. With the edge at time 0, one seed kept PREADY high from the edge
@@ -75,3 +98,34 @@ Weaknesses
 - The fakeregfile macro of the output FIFO is taken as active-high write
   and read enables with a write mask of ones. The platform has no matching
   simulation model, so the mapping has not been simulated.
+- ACQ_STEP, ACQ_PHASE and ACQ_MAG are compared by the top-level scoreboard
+  within a window of 4 cycles, although the interface specification gives
+  the cycle in which they are written. The other registers set by internal
+  events are checked at their exact cycle.
+- A negative phase jump at the hand-off, or any negative adjustment, that
+  would put an instant before the start of its beat is held in the NCO's
+  carry until the phase of a later beat leaves room for it. With a step
+  close to 8/n samples for a whole n (OSR 2.00 with no offset, for
+  example) the phase moves little from beat to beat, so the carry can wait
+  for hundreds of bauds. A clean sector at OSR 2.00 was still 0.46 T off
+  at baud 120 although the jump was aimed within 0.032 T
+  (``make targets-selftest``), and 56 sectors of ``make targets-full``
+  were more than 0.02 T from the aim at baud 120. This follows the
+  datapath specification's clamp and carry rule, which lets no instant
+  fall before the start of its beat. Removing the limit needs an NCO that
+  can place an instant in the previous beat's last lane, which the
+  interpolator windows do not reach today.
+- On clean preambles acquisition leaves up to about 0.03 T and 100 ppm
+  (``make targets-selftest``), a good part of both targets before any
+  noise. On the three clean sectors of the self-test, at OSR 1.25, 2.00
+  and 3.33, the jump was aimed 0.012, 0.032 and 0.006 T from the true
+  instant. The cause has not been traced. The harness takes the reference
+  phase from the target, as the datapath specification gives it.
+- The acquisition unit adds about 35,000 cells (``make synth``), so
+  ``ous_1r`` is near 100,000 cells against the rough 50,000 of the
+  architecture. The lane positions, the lag history and the beat line are
+  the largest register groups.
+- The acquisition unit reads its zone fields in cycles s+6 to s+22 of a
+  sector and relies on the capture lock of ``ous_ctl`` to keep them
+  steady. A bench that drives the unit alone must hold them over that
+  span.
