@@ -263,7 +263,11 @@ def prove(args):
             handle.write(f"[{side}]\nread_verilog -I {include} {' '.join(files)}\n")
             handle.write(f"prep -top {module}\nmemory_map\nopt_clean\n\n")
         handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
-    result = subprocess.run(["eqy", "-f", job, "-d", os.path.join(work, "run")], capture_output=True, text=True)
+    result = subprocess.run(
+        ["eqy", "-j", str(os.cpu_count() or 1), "-f", job, "-d", os.path.join(work, "run")],
+        capture_output=True,
+        text=True,
+    )
     proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
     print(f"mutant {row['id']} ({module}): {'proved equivalent' if proved else 'not proved'}")
     return 0 if proved else 1
