@@ -1,6 +1,7 @@
 // NCO and interpolators. The NCO finds the baud instants of the beat that is
 // on lad_* in the same cycle, and the Farrow banks interpolate that beat one
-// cycle later, once the first two samples of the next beat have arrived.
+// cycle later, once the first samples of the next beat have arrived. With two
+// readers each bank shifts the instants by its reader's offset.
 // Slots of NCO beat t leave in cycle t+4, and a loop result on tl_loop_* is
 // registered and steers the NCO in the following cycle.
 module ous_itp #(
@@ -44,6 +45,9 @@ module ous_itp #(
   localparam integer MU_BUS_W = OUS_SLOTS * OUS_MU_W;
   localparam integer LANE_MU_W = OUS_LANES * OUS_MU_W;
   localparam integer SLOT_BUS_W = OUS_SLOTS * OUS_ITP_W;
+  localparam [31:0] OFS_FULL = OUS_OFS_MAX;
+  localparam [OUS_ZF_OFS_W-1:0] OFS_HIGH = OFS_FULL[OUS_ZF_OFS_W-1:0];
+  localparam [OUS_ZF_OFS_W-1:0] OFS_LOW = ~OFS_HIGH + 1'b1;
 
   input wire clk;
   input wire rst_n;
@@ -53,7 +57,7 @@ module ous_itp #(
   input wire [OUS_STEP_W-1:0] cfg_step;
   input wire [31:0] cfg_acq_mode;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Reader offsets are not applied yet
+  // A single reader has no offset
   input wire [READERS*OUS_ZF_OFS_W-1:0] cfg_offset;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire tl_loop_valid;
@@ -140,13 +144,39 @@ module ous_itp #(
       .itp_lane_mu(itp_lane_mu)
   );
 
-  // One interpolator bank per reader
+  // One interpolator bank per reader, with its offset when there are two
   generate
     for (reader = 0; reader < READERS; reader = reader + 1) begin : g_reader
-      ous_itp_bank u_bank (
+      wire [OUS_ZF_OFS_W-1:0] offset;
+
+      if (READERS > 1) begin : g_offset
+        wire start = lad_sf[OUS_SF_START] & ~lad_sf[OUS_SF_ZERR];
+        wire [OUS_ZF_OFS_W-1:0] field = cfg_offset[reader*OUS_ZF_OFS_W+:OUS_ZF_OFS_W];
+        wire below = field[OUS_ZF_OFS_W-1] && (field < OFS_LOW);
+        wire above = !field[OUS_ZF_OFS_W-1] && (field > OFS_HIGH);
+        reg [OUS_ZF_OFS_W-1:0] offset_q;
+
+        // Taken with the start beat on lad_*, which the banks reach a cycle later
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            offset_q <= {OUS_ZF_OFS_W{1'b0}};
+          end else if (start) begin
+            offset_q <= below ? OFS_LOW : above ? OFS_HIGH : field;
+          end
+        end
+
+        assign offset = offset_q;
+      end else begin : g_single
+        assign offset = {OUS_ZF_OFS_W{1'b0}};
+      end
+
+      ous_itp_bank #(
+          .OFFSET((READERS > 1) ? 1 : 0)
+      ) u_bank (
           .clk          (clk),
           .rst_n        (rst_n),
           .lad_data     (lad_data[reader*BEAT_W+:BEAT_W]),
+          .itp_offset   (offset),
           .itp_lane_mu  (itp_lane_mu),
           .itp_cnt_s3   (itp_cnt_s3),
           .itp_lane_s3  (itp_lane_s3),

@@ -22,9 +22,10 @@ cycle  work                                          registered at the end
 b+27   NCO recurrence, instants and count ``n``,     ``itp_phase``, ``itp_carry``,
        step update                                   ``itp_step``, ``itp_cnt_s1``,
                                                      ``itp_lane_s1``, ``itp_mu_s1``
-b+28   lane decode, window ``x_-1 .. x_9``,          ``itp_c1_s2`` .. ``itp_c3_s2``,
-       coefficients ``C1 .. C3``, powers of mu,      ``itp_pow1_s2`` .. ``itp_pow3_s2``,
-       baud and sample index, tracking               ``itp_bidx_s2``, ``itp_track_s2``
+b+28   lane decode, window ``x_-1 .. x_9``           ``itp_c1_s2`` .. ``itp_c3_s2``,
+       (with offsets: shift, ``mu + F`` and carry),  ``itp_pow1_s2`` .. ``itp_pow3_s2``,
+       coefficients ``C1 .. C3``, powers of mu,      ``itp_bidx_s2``, ``itp_track_s2``
+       baud and sample index, tracking
 b+29   ``T = C1 m1 + C2 m2 + C3 m3``                 ``itp_term_s3``
 b+30   ``z = sat_10(x + round(683 T / 2^22))``,      ``itp_slot_*``, ``itp_bidx``,
        compactor                                     ``itp_sidx``, ``itp_track``
@@ -131,9 +132,42 @@ Adding ``x`` at weight ``2^22`` before the shift gives the same result as
 adding it after the shift, and saves an add. The compactor picks, for slot
 ``s``, the Farrow output of the lane of instant ``s``.
 
-The bank is instantiated once per reader. The reader offsets of ``ous_2r``
-(``cfg_offset``) are not applied yet, so with ``READERS = 2`` both banks use
-the phases of reader 0.
+The bank is instantiated once per reader. With one reader (``OFFSET = 0``)
+it is exactly the bank above.
+
+Reader offsets
+--------------
+
+With ``READERS = 2`` each bank has ``OFFSET = 1`` and applies its reader's
+offset from zone word OFFSET, following the datapath specification (reader
+offsets). ``ous_itp`` clamps each offset to [-128, 128] and captures it when
+a start beat without zone error is on ``lad_sf``, which is the cycle before
+the banks interpolate that beat. The NCO, the lane decoder, the slot lanes,
+the phases and the indexes are shared, so both banks fire the same lanes and
+deliver the same count every beat.
+
+The offset ``o`` splits into an integer part ``I = o >>> 6`` and a fraction
+``F = o & 63``. The bank works in the same cycle as before and adds two
+small steps in front of the Farrow coefficients:
+
+- The integer part picks one of five 12-sample windows out of samples -3 to
+  11 of the beat (the last three samples of the beat before, the beat, and
+  the first four of the next, which is on ``lad_data``). This is the static
+  delay of the reader's stream. ``I`` changes only at a start beat, so the
+  select is quasi-static.
+- Each lane adds ``F`` to its ``mu``. The low six bits are the lane's new
+  ``mu``, and the carry moves the lane's four samples one sample later in
+  the window, so lane 7 with a carry reads samples 7 to 10 of the shifted
+  stream.
+
+For example, an offset of +26 (0.41 sample) with an instant in lane 7 at
+``mu = 40`` gives ``mu = 2`` with a carry, and lane 7 interpolates between
+samples 8 and 9 with window samples 7 to 10. A clamped offset of +128 has
+no fraction, so the largest reach is sample 11, and the window holds a
+constant zero in its top position that no lane reads.
+
+At a zero offset the bank gives exactly the output of a bank without
+offsets, which the two-bank unit tests rely on.
 
 Reset
 -----
