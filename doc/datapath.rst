@@ -72,7 +72,10 @@ enter the NCO recurrence of beat ``t + 9``. The interpolator output of beat
 ``t`` appears in cycle ``t + 31`` and the NCO uses the result in cycle
 ``t + 36``, so the path from interpolator output back to the NCO is 5 cycles
 (two for the slicer, one for the detector, one for the loop filter and one
-NCO input register). From NCO to NCO it is 9 cycles.
+NCO input register). From NCO to NCO it is 9 cycles. ``ous_2r`` places
+the joint equalizer between the interpolator and the slicer, which moves
+every event from the decisions on by 3 cycles; its table is in the
+dual-reader section below.
 
 Front end (ous_fe)
 ------------------
@@ -230,10 +233,10 @@ active beat whose first baud index is at least HANDOFF; that beat and every
 later one in the sector are marked tracking. Acquisition mode is specified
 with the acquisition unit.
 
-A loop result for beat ``t`` reaches the NCO at beat ``t + 9`` with the epoch
-and the tracking flag of beat ``t``. It is applied only if beat ``t`` was
-tracking and had no hold, its epoch equals that of beat ``t + 9``, and beat
-``t + 9`` is active without hold. Results that reach a beat after the end
+A loop result for beat ``t`` reaches the NCO at beat ``t + 9`` (``t + 12``
+in ``ous_2r``) with the epoch and the tracking flag of beat ``t``. It is
+applied only if beat ``t`` was tracking and had no hold, its epoch equals
+that of the beat it reaches, and that beat is active without hold. Results that reach a beat after the end
 of their sector are therefore dropped.
 
 Farrow interpolators
@@ -269,7 +272,9 @@ output), from zone word TARGET. For each baud ``k`` of a sector, in order::
     d_k = g0 * a_k + g1 * a_(k-1) + g2 * a_(k-2)          (12-bit)
 
 with ``a_(-1) = a_(-2) = -1`` at the start of a sector. The tentative bit is
-1 for ``a_k = +1``. The stream sample is ``sat_8(round_2(z_k))``.
+1 for ``a_k = +1``. The stream sample is ``sat_8(round_2(z_k))``. In
+``ous_2r`` the slicer, the detector and the stream take the joint equalizer
+output ``y_k`` in place of ``z_k`` throughout this section.
 
 Mueller-Muller detector. For every baud ``k >= 1`` of a sector whose
 predecessor ``k - 1`` has the same epoch::
@@ -367,3 +372,143 @@ CLOSE_LOST, unless a pending close is written in the same cycle.
 
 A sector is bad when it is a zone-error sector, when it has a sync miss or
 an acquisition failure, or when any of its beats or its close was dropped.
+
+Dual-reader variant (ous_2r)
+----------------------------
+
+``ous_2r`` runs a front end and an equalizer on each reader's ADC stream,
+exactly as ``ous_1r`` does on its one stream, and delays both through the
+look-ahead delay. One NCO finds the baud instants, both interpolator banks
+interpolate at them, each shifted by its reader's offset, and the joint
+equalizer combines the two interpolated streams into the one stream that
+the slicer, detector, sync detector and packer see. Reader 0 is the stream
+on ``adc0_data`` and reader 1 the stream on ``adc1_data``. Every rule of
+the sections above holds for each reader unless this section says
+otherwise.
+
+Readers and hold
+~~~~~~~~~~~~~~~~
+
+Each front end runs its own DC and gain loops and its own asperity and
+dropout detectors, with the same zone and global fields for both readers,
+and freezes its loops on its own flags. The hold flag of a beat is the OR
+of the hold flags of both readers, so an asperity or a dropout on either
+reader makes the NCO coast and sets STATUS.HOLD. The sector flags come from
+the one sequencer and are the same for both readers.
+
+Reader offsets
+~~~~~~~~~~~~~~
+
+The offset ``o_r`` of reader ``r`` is the signed 9-bit field of zone word
+OFFSET, in 1/64 sample. The interpolator captures both offsets when a start
+beat without zone error is on its input, in the same cycle as HANDOFF and
+BYPASS, and uses them from that start beat up to the next one. A value
+outside the range is clamped first::
+
+    o  = min(max(o_r, -128), 128)
+    I  = o >>> 6              (integer part, -2 .. 2)
+    F  = o & 63               (fraction, 0 .. 63)
+
+Take an instant of NCO beat ``t`` in lane ``i`` with phase ``mu``, as the NCO
+section defines them. Bank ``r`` interpolates it at ``i + mu/64 + o/64``
+samples::
+
+    u    = mu + F             (0 .. 126)
+    c    = u >> 6             (carry, 0 or 1)
+    mu_r = u & 63
+    p    = i + I + c          (-2 .. 9)
+    z_r  = Farrow(x_r[p-1], x_r[p], x_r[p+1], x_r[p+2], mu_r)
+
+where ``Farrow`` is the interpolator formula of the Farrow section with
+``x_(i-1) .. x_(i+2)`` replaced by the four samples given and ``k = mu_r``.
+The samples ``x_r[n]`` are reader ``r``'s equalizer output numbered from
+lane 0 of beat ``t``: ``x_r[-3] .. x_r[-1]`` are lanes 5 to 7 of beat
+``t - 1`` and ``x_r[8] .. x_r[11]`` are lanes 0 to 3 of beat ``t + 1``. The
+position is exact at the 1/64 step, because the truncation of ``mu`` and
+the addition of ``o`` commute. Note that the integer part acts as a static
+delay: the bank reads the shifted stream ``s_r[n] = x_r[n + I]``, and the
+carry moves a lane's window one sample later in that stream, so lane 7 can
+need ``s_r[10]``.
+
+Examples, all for lane 7 with ``mu = 40``:
+
+======= ===== ===== ====== ===== ===== =====================
+``o``   ``I`` ``F`` ``u``  ``c`` ``p`` window
+======= ===== ===== ====== ===== ===== =====================
+0       0     0     40     0     7     ``x[6] .. x[9]``
++26     0     26    66     1     8     ``x[7] .. x[10]``
++128    2     0     40     0     9     ``x[8] .. x[11]``
++127    1     63    103    1     9     ``x[8] .. x[11]``
+-1      -1    63    103    1     7     ``x[6] .. x[9]``
+-128    -2    0     40     0     5     ``x[4] .. x[7]``
+======= ===== ===== ====== ===== ===== =====================
+
+with ``mu_r`` 40, 2, 40, 39, 39 and 40 in the same rows. Lane 0 with
+``mu = 0`` and ``o = -128`` reads ``x[-3] .. x[0]``, and lane 7 with
+``mu = 63`` and ``o = +127`` reads ``x[8] .. x[11]`` with ``mu_r = 62``, which
+is as far as any instant reaches.
+
+Both banks deliver the NCO count ``n`` every beat, in the same slots, with
+the lane and ``mu`` of the NCO instants. Timestamps, the baud index and the
+sample index are those of the NCO and do not include an offset. The slot
+bus of the interpolator carries reader ``r`` in bits ``[70r+69:70r]``.
+``ous_1r`` ignores zone word OFFSET.
+
+Joint equalizer (ous_jeq)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The taps ``w_r[m]``, ``m = -2 .. 2``, are signed 10-bit values with 8
+fractional bits (256 is 1.0). Tap ``m`` of reader 0 is bits [9:0] and of
+reader 1 bits [25:16] of zone word ``JEQ_TAP0 + m + 2`` (words 21 to 25).
+They are captured when a start beat without zone error reaches the joint
+equalizer and are used for every baud of that sector.
+
+Let ``z_r[k]`` be reader ``r``'s interpolated sample of baud ``k`` of the
+sector, ``k = 0 .. N - 1``, and ``z_r[k] = 0`` for ``k < 0`` and ``k >= N``.
+Then::
+
+    acc_k = sum over r = 0, 1 and m = -2 .. 2 of  w_r[m] * z_r[k - m]
+    y_k   = sat_10((acc_k + 128) >>> 8)
+
+``acc_k`` is exact in 24 bits, so only the output saturates. Tap ``m = -2``
+weighs the sample two bauds later and ``m = +2`` the sample two bauds
+earlier. With ``w_0[0] = 256`` and every other tap 0, ``y_k = z_0[k]``, and
+with ``w_0[0] = w_1[0] = 128`` it is the rounded mean of the two readers.
+
+``y_k`` goes out in the slot of baud ``k``, with the count, lanes, ``mu``,
+indexes, epoch, tracking flag, sector flags and hold of its own beat. Slots
+past the count and every slot of a beat that is not active carry 0. The
+output of beat ``t`` needs the first two bauds of beat ``t + 1`` and the
+last two before beat ``t``. Every active beat has at least two instants, so
+one beat of history on each side is enough. The bauds of the previous
+sector are never used, because the history is taken as zero on a start
+beat, and the beat after the last active beat of a sector is its end beat,
+which has no bauds. The equalizer treats an epoch change like any other
+baud, so the outputs next to a zero-phase start mix samples from both sides
+of the jump, and the detector discards its straddling pair as before.
+
+Latencies and the timing loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The joint equalizer takes ``OUS_LAT_JEQ = 3`` cycles. Everything up to the
+interpolator output is timed as in ``ous_1r``, and everything after it moves
+by 3 cycles:
+
+==================================== =========== ===========
+event                                ``ous_1r``  ``ous_2r``
+==================================== =========== ===========
+interpolated slots of beat b         b + 31      b + 31
+joint equalizer output of beat b                 b + 34
+decisions of beat b                  b + 33      b + 36
+sync verdict and stream bus          b + 35      b + 38
+FIFO write of a beat completed by b  end of b+36 end of b+39
+first cycle it can show on TVALID    b + 37      b + 40
+==================================== =========== ===========
+
+A loop result of NCO beat ``t`` leaves the loop filter in cycle ``t + 38``
+and enters the NCO recurrence in cycle ``t + 39``, which is the NCO cycle
+of beat ``t + 12``. The path from interpolator output back to the NCO is
+therefore ``OUS_LAT_BACK_2R = 8`` cycles (``OUS_LAT_BACK = 5`` in
+``ous_1r``), and the whole loop is ``OUS_LAT_LOOP_2R = 12`` NCO beats
+(``OUS_LAT_LOOP = 9``). The requirement allows at most 10 cycles from
+interpolator output to NCO.

@@ -10,9 +10,8 @@ latencies are in the datapath specification (datapath.rst).
 Ports
 -----
 
-``ous_1r`` has the ports below. ``ous_2r`` has the same ports except that
-``adc_data`` is replaced by ``adc0_data`` and ``adc1_data``, one per reader,
-with the same format.
+``ous_1r`` has the ports below. ``ous_2r`` has the same ports except for
+the ADC input, as the second table shows.
 
 ================ ===== ====== ===============================================
 port             dir   width  description
@@ -41,6 +40,19 @@ axis_tkeep       out   8      lanes holding samples
 axis_tlast       out   1      last beat of a sector
 irq              out   1      interrupt, level, active high
 ================ ===== ====== ===============================================
+
+In ``ous_2r`` the one ADC port is replaced by one port per reader. Every
+other port, with its name, width and behaviour, is that of ``ous_1r``.
+
+================ ===== ====== ===============================================
+port             dir   width  description
+================ ===== ====== ===============================================
+adc0_data        in    48     ADC beat of reader 0, format of ``adc_data``
+adc1_data        in    48     ADC beat of reader 1, format of ``adc_data``
+================ ===== ====== ===============================================
+
+Both readers are sampled on the same edge, so lane ``i`` of ``adc0_data``
+and of ``adc1_data`` in one cycle are taken at the same instant.
 
 ADC input
 ---------
@@ -128,7 +140,7 @@ Register map
 name          offset access  description
 ============= ====== ====== ==================================================
 ID            0x000  RO     0x4F550100
-CONFIG        0x004  RO     [1:0] reader count
+CONFIG        0x004  RO     [1:0] reader count (1 in ous_1r, 2 in ous_2r)
 STATUS        0x008  W1C    sticky status bits (below)
 IRQ_EN        0x00C  RW     interrupt enables, one per STATUS bit
 ZONE_COMMIT   0x010  WO     [3:0] zone to commit; reads 0
@@ -215,11 +227,14 @@ word  name       fields
 18    ACQ_LIMIT  [15:0] deadline baud, [31:16] minimum of the magnitude of D
 19    ACQ_REF    [15:0] reference phase, 2^-16 of a quarter turn
 20    OFFSET     [8:0] reader 0 and [24:16] reader 1 phase offset, signed,
-                 1/64 sample, within -128 to +128
+                 1/64 sample, within -128 to +128 (clamped to it)
 21-25 JEQ_TAP    word 21+i: joint tap m = i-2 of reader 0 in [9:0], of
-                 reader 1 in [25:16], signed
+                 reader 1 in [25:16], signed, 8 fractional bits
 26-31            reserved, kept as storage
 ===== ========== ===========================================================
+
+``ous_1r`` ignores words 20 to 25. The datapath specification gives how
+``ous_2r`` uses them.
 
 Staging
 -------

@@ -1,24 +1,28 @@
 Timing
 ======
 
-``ous_1r`` meets its 3.0 ns clock at the ASAP7 slow corner after synthesis.
+Both tops meet their 3.0 ns clock at the ASAP7 slow corner after synthesis.
 The figures on this page come from one run of ``make synth`` on the
-full-size design with the constraints of ``syn/ous.sdc``, which leave a fifth
-of the cycle to the logic outside the ports and take 60 ps of clock
-uncertainty. The run leaves its reports in ``build/synth/ous_1r``. No
-endpoint has negative slack, and the worst one has 159 ps.
+full-size designs with the constraints of ``syn/ous.sdc``, which leave a
+fifth of the cycle to the logic outside the ports and take 60 ps of clock
+uncertainty. The run leaves its reports in ``build/synth/ous_1r`` and
+``build/synth/ous_2r``. No endpoint of either top has negative slack.
 
-===================== ===============================
-result                value
-===================== ===============================
-worst slack           +159 ps (timing error detector)
-total negative slack  0
-cells                 64,245 (9,447 registers)
-cell area             11,169 um^2
-===================== ===============================
+===================== ================================ ================================
+result                ``ous_1r``                       ``ous_2r``
+===================== ================================ ================================
+worst slack           +159 ps (timing error detector)  +145 ps (timing error detector)
+total negative slack  0                                0
+cells                 64,245 (9,447 registers)         131,720 (15,894 registers)
+cell area             11,169 um^2                      21,017 um^2
+===================== ================================ ================================
 
 These are synthesis figures. The design has not been through place and
-route yet, so wire loads and buffering are estimates.
+route yet, so wire loads and buffering are estimates. ``ous_2r`` is a little
+more than twice ``ous_1r``, because it repeats the front end, the equalizer,
+the look-ahead delay width and the interpolator bank, and adds the joint
+equalizer, while the register file, the NCO, the slicer, the sync detector
+and the packer exist once.
 
 Worst path of each unit
 -----------------------
@@ -28,7 +32,8 @@ relative to the unit's instance unless they start in another unit. The
 figures come from the per-unit reports ``timing_<unit>.rpt`` that
 ``make synth`` writes beside ``timing.rpt``. The look-ahead delay and the
 split of the interpolator into NCO, banks and index sequencer were read
-from the same netlist with the report restricted to their registers.
+from the same netlist with the report restricted to their registers. The
+first table is ``ous_1r``.
 
 ================ ===================================== ========================================= ==========
 unit             start                                 end                                       slack (ps)
@@ -45,12 +50,37 @@ unit             start                                 end                      
 ``ous_pck``      input ``axis_tready``                 ``u_fifo.u_side_ram.g_flop.rd_data_q[7]`` 1358
 ================ ===================================== ========================================= ==========
 
+In ``ous_2r`` the per-unit reports give these worst endpoints. The
+interpolator row covers the NCO and both banks.
+
+================ ============================================================= ==========
+unit             end                                                           slack (ps)
+================ ============================================================= ==========
+``ous_ctl``      ``u_regs.ctl_rdata_q[24]``                                    1176
+``ous_fe``       ``g_reader[1].u_fe.fe_data[3]``                               686
+``ous_fse``      ``g_reader[0].u_fse.g_lane[1].u_lane.fse_pair_s2[150]``       797
+``ous_lad``      ``g_stage[19].ctrl[0]``                                       2652
+``ous_itp``      ``g_reader[0].u_bank.g_lane[4].u_farrow.itp_c3_s2[11]``       250
+``ous_jeq``      ``u_jeq.jeq_part_s1[310]``                                    573
+``ous_tl``       ``u_ted.tl_sum_s3[23]``                                       145
+``ous_sm``       ``sm_close_s1``                                               707
+``ous_pck``      ``u_fifo.pck_bypass_side_q[16]``                              1067
+================ ============================================================= ==========
+
 The worst path of the timing detector is its final add of the tap
 products. In the front end it is the gain multiply, which starts from the
 Booth digits of the gain that are registered beside the gain accumulator.
 The interpolator bank is limited by the sum of the three Farrow products,
 because its last stage reduces ``683 T``, the rounding half and ``x`` in
-carry-save form before a single carry-select add.
+carry-save form before a single carry-select add. In ``ous_2r`` the bank's
+first stage is longer, because the reader offset selects the window and
+adds its fraction to ``mu`` ahead of the Farrow coefficients, and that path
+from ``offset_q`` is the worst of the interpolator with 250 ps to spare.
+
+The joint equalizer of ``ous_2r`` forms 70 products of ten bits by ten in
+its first two cycles. It met 3.0 ns only once the taps were kept as
+registered Booth digits and no select stood in front of the products (the
+unit's design note gives the steps), and it now has 573 ps to spare.
 
 NCO recurrence
 --------------
@@ -64,7 +94,9 @@ epoch test is already zeroed when it arrives.
 
 The timing loop around it has a budget of several cycles. An interpolator
 output reaches the NCO 5 cycles later, and the result for an NCO beat is
-used 9 cycles after it (``make test-top`` measures both).
+used 9 cycles after it (``make test-top`` measures both). In ``ous_2r`` the
+joint equalizer adds 3 cycles, so the figures are 8 and 12
+(``make test-top-2r``).
 
 Margins from one build to the next
 ----------------------------------

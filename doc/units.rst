@@ -8,7 +8,7 @@ beat. Every unit takes ``clk`` and the synchronized active-low reset
 units and when. Formats are those of the datapath specification.
 
 An output is named after the unit that drives it (``fe_``, ``fse_``,
-``lad_``, ``itp_``, ``tl_``, ``sm_``, ``pck_``, ``ctl_``). Zone and global
+``lad_``, ``itp_``, ``jeq_``, ``tl_``, ``sm_``, ``pck_``, ``ctl_``). Zone and global
 fields reach a unit as ``cfg_`` inputs straight from the staging registers;
 the unit captures them on its own start beat. Multi-lane buses put lane or
 slot ``i`` in bits ``[W*i+W-1:W*i]``.
@@ -97,7 +97,7 @@ lad_data            in  80R     equalizer output per reader
 lad_sf, lad_hold    in  4, 1
 cfg_step            in  24      zone STEP
 cfg_acq_mode        in  32      zone word ACQ_MODE
-cfg_offset          in  9R      reader offsets (READERS = 2)
+cfg_offset          in  9R      reader offsets, applied when READERS = 2
 tl_loop_valid       in  1       loop result of NCO beat t in cycle t+35
 tl_loop_adj         in  26      A
 tl_loop_dstep       in  16      dS
@@ -117,12 +117,35 @@ itp_step_sat        out 1       pulse: S clamped
 
 The slot outputs of NCO beat t are valid in cycle t+31. A loop result on
 ``tl_loop_*`` in cycle c is registered and used by the NCO in cycle c+1.
+Both banks deliver the same count, lanes and phases; only the data differ.
+
+ous_jeq (ous_2r only)
+---------------------
+
+=================== === ======= =========================================
+itp_*               in          slot bus of both readers (``itp_slot_data``
+                                140 bits, reader r in [70r+69:70r])
+lad_sf              in  4       flags on the NCO input, to load the taps
+                                and clear the history before a start beat
+cfg_jeq_taps        in  100     reader r tap m in [50r+10(m+2)+9:50r+10(m+2)]
+jeq_slot_cnt        out 3       joint slot bus of beat t in cycle t+34,
+jeq_slot_data       out 70      with the layout of the ``itp_*`` bus of
+jeq_slot_lane/mu    out 21, 42  one reader
+jeq_bidx, jeq_sidx  out 16, 16
+jeq_epoch           out 4
+jeq_track           out 1
+jeq_sf, jeq_hold    out 4, 1
+=================== === ======= =========================================
+
+In ``ous_1r`` the ``jeq_*`` wires of the core carry the ``itp_*`` bus
+unchanged.
 
 ous_tl
 ------
 
 =================== === ==== ============================================
-itp_*               in       slot bus of the single (joint) stream
+itp_*               in       slot bus of the single stream (the joint
+                             stream in ous_2r, three cycles later)
 cfg_target          in  32   zone word TARGET
 cfg_loop_gain       in  32   zone word LOOP_GAIN
 cfg_gear            in  32   zone word GEAR

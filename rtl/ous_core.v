@@ -48,8 +48,8 @@ module ous_core #(
 
   // Register file and sequencer
   wire [     OUS_SF_W-1:0] ctl_sf;
-  // The acquisition, LMS and joint-equalizer words and the reserved bits of
-  // the staging copy have no reader in this build.
+  // The acquisition and LMS words and the reserved bits of the staging copy
+  // have no reader in this build, nor has any two-reader word with one reader.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [OUS_ZONE_BITS-1:0] ctl_zone_stage;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -125,6 +125,21 @@ module ous_core #(
   wire [31:0] zone_offset = ctl_zone_stage[32*OUS_ZW_OFFSET+:32];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Joint taps, reader r at [50r+10i+9:50r+10i] for tap m = i-2
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*OUS_JEQ_TAPS*OUS_JEQ_TAP_W-1:0] zone_jeq_taps;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar joint_tap;
+  generate
+    for (joint_tap = 0; joint_tap < OUS_JEQ_TAPS; joint_tap = joint_tap + 1) begin : g_joint_tap
+      assign zone_jeq_taps[OUS_JEQ_TAP_W*joint_tap+:OUS_JEQ_TAP_W] =
+          ctl_zone_stage[32*(OUS_ZW_JEQ_TAP0+joint_tap)+OUS_ZF_JEQ0_LSB+:OUS_ZF_JEQ_W];
+      assign zone_jeq_taps[OUS_JEQ_TAP_W*(OUS_JEQ_TAPS+joint_tap)+:OUS_JEQ_TAP_W] =
+          ctl_zone_stage[32*(OUS_ZW_JEQ_TAP0+joint_tap)+OUS_ZF_JEQ1_LSB+:OUS_ZF_JEQ_W];
+    end
+  endgenerate
+
   // Equalizer taps, two per zone word
   wire [OUS_FSE_TAPS*OUS_TAP_W-1:0] zone_fse_taps;
 
@@ -138,7 +153,10 @@ module ous_core #(
 
   // Front end and equalizer per reader
   wire [  READERS*BEAT_FSE_W-1:0] fse_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The readers share the sequencer, so the flags of reader 0 stand for all
   wire [    READERS*OUS_SF_W-1:0] fse_sf;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [             READERS-1:0] fse_hold;
   wire [READERS*OUS_ZF_OFS_W-1:0] zone_offsets;
 
@@ -243,6 +261,60 @@ module ous_core #(
       .itp_step_sat (itp_step_sat)
   );
 
+  // Joint stream: the joint equalizer with two readers, reader 0 with one
+  wire [           OUS_CNT_W-1:0] jeq_slot_cnt;
+  wire [ OUS_SLOTS*OUS_ITP_W-1:0] jeq_slot_data;
+  wire [OUS_SLOTS*OUS_LANE_W-1:0] jeq_slot_lane;
+  wire [  OUS_SLOTS*OUS_MU_W-1:0] jeq_slot_mu;
+  wire [          OUS_BIDX_W-1:0] jeq_bidx;
+  wire [          OUS_SIDX_W-1:0] jeq_sidx;
+  wire [         OUS_EPOCH_W-1:0] jeq_epoch;
+  wire                            jeq_track;
+  wire [            OUS_SF_W-1:0] jeq_sf;
+  wire                            jeq_hold;
+
+  generate
+    if (READERS == 2) begin : g_joint
+      ous_jeq u_jeq (
+          .clk          (clk),
+          .rst_n        (core_rst_n),
+          .itp_slot_cnt (itp_slot_cnt),
+          .itp_slot_data(itp_slot_data),
+          .itp_slot_lane(itp_slot_lane),
+          .itp_slot_mu  (itp_slot_mu),
+          .itp_bidx     (itp_bidx),
+          .itp_sidx     (itp_sidx),
+          .itp_epoch    (itp_epoch),
+          .itp_track    (itp_track),
+          .itp_sf       (itp_sf),
+          .itp_hold     (itp_hold),
+          .lad_sf       (lad_sf),
+          .cfg_jeq_taps (zone_jeq_taps),
+          .jeq_slot_cnt (jeq_slot_cnt),
+          .jeq_slot_data(jeq_slot_data),
+          .jeq_slot_lane(jeq_slot_lane),
+          .jeq_slot_mu  (jeq_slot_mu),
+          .jeq_bidx     (jeq_bidx),
+          .jeq_sidx     (jeq_sidx),
+          .jeq_epoch    (jeq_epoch),
+          .jeq_track    (jeq_track),
+          .jeq_sf       (jeq_sf),
+          .jeq_hold     (jeq_hold)
+      );
+    end else begin : g_single
+      assign jeq_slot_cnt  = itp_slot_cnt;
+      assign jeq_slot_data = itp_slot_data[OUS_SLOTS*OUS_ITP_W-1:0];
+      assign jeq_slot_lane = itp_slot_lane;
+      assign jeq_slot_mu   = itp_slot_mu;
+      assign jeq_bidx      = itp_bidx;
+      assign jeq_sidx      = itp_sidx;
+      assign jeq_epoch     = itp_epoch;
+      assign jeq_track     = itp_track;
+      assign jeq_sf        = itp_sf;
+      assign jeq_hold      = itp_hold;
+    end
+  endgenerate
+
   // Slicer and timing loop
   wire [             OUS_CNT_W-1:0] tl_slot_cnt;
   wire [OUS_SLOTS*OUS_STREAM_W-1:0] tl_slot_sample;
@@ -256,16 +328,16 @@ module ous_core #(
   ous_tl u_tl (
       .clk           (clk),
       .rst_n         (core_rst_n),
-      .itp_slot_cnt  (itp_slot_cnt),
-      .itp_slot_data (itp_slot_data[OUS_SLOTS*OUS_ITP_W-1:0]),
-      .itp_slot_lane (itp_slot_lane),
-      .itp_slot_mu   (itp_slot_mu),
-      .itp_bidx      (itp_bidx),
-      .itp_sidx      (itp_sidx),
-      .itp_epoch     (itp_epoch),
-      .itp_track     (itp_track),
-      .itp_sf        (itp_sf),
-      .itp_hold      (itp_hold),
+      .itp_slot_cnt  (jeq_slot_cnt),
+      .itp_slot_data (jeq_slot_data),
+      .itp_slot_lane (jeq_slot_lane),
+      .itp_slot_mu   (jeq_slot_mu),
+      .itp_bidx      (jeq_bidx),
+      .itp_sidx      (jeq_sidx),
+      .itp_epoch     (jeq_epoch),
+      .itp_track     (jeq_track),
+      .itp_sf        (jeq_sf),
+      .itp_hold      (jeq_hold),
       .cfg_target    (zone_target),
       .cfg_loop_gain (zone_loop_gain),
       .cfg_gear      (zone_gear),

@@ -215,12 +215,16 @@
 #define OUS_ZF_OFS0_MASK 0x000001FFu
 #define OUS_ZF_OFS1_SHIFT 16u
 #define OUS_ZF_OFS1_MASK 0x01FF0000u
+#define OUS_OFS_MIN (-128)
+#define OUS_OFS_MAX 128
 
-/* JEQ_TAP words, joint tap m = word - 23, per reader */
+/* JEQ_TAP words, joint tap m = word - 23, per reader, signed with 8
+   fractional bits */
 #define OUS_JEQ_TAP_WORD(m) (OUS_ZW_JEQ_TAP0 + (m) + 2u)
 #define OUS_ZF_JEQ_R0_SHIFT 0u
 #define OUS_ZF_JEQ_R0_MASK 0x000003FFu
 #define OUS_ZF_JEQ_R1_SHIFT 16u
 #define OUS_ZF_JEQ_R1_MASK 0x03FF0000u
+#define OUS_JEQ_TAP_ONE 256
 
 #endif /* OUS_REGS_H */

@@ -36,6 +36,13 @@ for the slicer, one each for the detector and the loop filter, and the NCO
 input register. The detector starts beside the slicer and ends inside the
 loop-filter stage, but its work still adds up to one stage.
 
+In ``ous_2r`` the joint equalizer stands between the interpolator and
+``ous_tl`` and takes three cycles, so the slots of beat ``t`` reach
+``ous_tl`` in cycle ``t+34``, every row of the table moves three cycles
+later, and the NCO uses the result in cycle ``t+39``. The path from
+interpolator output to the NCO is then eight cycles, and NCO to NCO twelve.
+``ous_tl`` itself is the same in both tops.
+
 Slicer
 ------
 

@@ -54,6 +54,18 @@ localparam integer OUS_SIDX_W = 16;
 localparam integer OUS_BIDX_W = 16;
 localparam integer OUS_STAMP_W = 22;
 
+// Reader offsets of ous_2r, 1/64 sample, and the samples the banks reach
+// before and after the beat
+localparam integer OUS_OFS_MAX = 128;
+localparam integer OUS_OFS_BEFORE = 3;
+localparam integer OUS_OFS_AFTER = 4;
+
+// Joint equalizer of ous_2r, taps with 8 fractional bits
+localparam integer OUS_JEQ_TAPS = 5;
+localparam integer OUS_JEQ_TAP_W = 10;
+localparam integer OUS_JEQ_SHIFT = 8;
+localparam integer OUS_JEQ_SUM_W = 24;
+
 // Slicer, detector and loop filter
 localparam integer OUS_TARGET_W = 10;
 localparam integer OUS_IDEAL_W = 12;
@@ -84,6 +96,10 @@ localparam integer OUS_LAT_ITP = 4;
 localparam integer OUS_LAT_TL = 2;
 localparam integer OUS_LAT_SM = 2;
 localparam integer OUS_LAT_PCK = 2;
+localparam integer OUS_LAT_JEQ = 3;
 localparam integer OUS_LAT_LOOP = 9;
+localparam integer OUS_LAT_LOOP_2R = OUS_LAT_LOOP + OUS_LAT_JEQ;
+localparam integer OUS_LAT_BACK = 5;
+localparam integer OUS_LAT_BACK_2R = OUS_LAT_BACK + OUS_LAT_JEQ;
 localparam integer OUS_LAT_NCO = OUS_LAT_FE + OUS_LAT_FSE + OUS_LAD_DEPTH;
 localparam integer OUS_CAPTURE_LOCK = 40;

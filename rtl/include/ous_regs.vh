@@ -147,3 +147,8 @@ localparam integer OUS_ZF_DMIN_LSB = 16;
 localparam integer OUS_ZF_OFS0_LSB = 0;
 localparam integer OUS_ZF_OFS1_LSB = 16;
 localparam integer OUS_ZF_OFS_W = 9;
+
+// JEQ_TAP fields, word OUS_ZW_JEQ_TAP0 + m + 2 holds joint tap m
+localparam integer OUS_ZF_JEQ0_LSB = 0;
+localparam integer OUS_ZF_JEQ1_LSB = 16;
+localparam integer OUS_ZF_JEQ_W = 10;
