@@ -2,6 +2,7 @@ dv/sva/ous_ctl_chk.sv
 dv/sva/ous_fe_chk.sv
 dv/sva/ous_fse_chk.sv
 dv/sva/ous_itp_chk.sv
+dv/sva/ous_jeq_chk.sv
 dv/sva/ous_tl_chk.sv
 dv/sva/ous_sm_chk.sv
 dv/sva/ous_pck_chk.sv
