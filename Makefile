@@ -2,7 +2,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 SEED ?= 1
-TOPS := ous_1r
+TOPS := ous_1r ous_2r
 
 include tools/tools.mk
 
@@ -57,13 +57,14 @@ include dv/tb/targets/targets.mk
 include formal/pck/formal.mk
 include dv/model/loop.mk
 
-test: test-itp test-pck test-model test-top targets formal-pck
+test: test-itp test-pck test-model test-top test-top-2r targets targets-2r formal-pck
 
 clean:
 	rm -rf $(BUILD)
 
 # Everything CI runs, with one closing count
-CI_TARGETS := lint elab test-model test-itp test-pck formal-pck test-top targets-selftest targets mutants
+CI_TARGETS := lint elab test-model test-itp test-pck formal-pck test-top test-top-2r targets-selftest targets \
+	targets-2r mutants
 
 .PHONY: ci
 ci:

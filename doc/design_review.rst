@@ -5,8 +5,8 @@ The plan was reviewed twice before the RTL was written, each time by
 readers who had only the requirements and the plan and worked concrete cases
 through it. The tables keep each failing case, its severity, what the design
 does about it and the test or run that covers it. Top-level tests are named
-as ``make test-top`` runs them (dv/tb), unit tests as ``make test-itp`` and
-``make test-pck`` run them.
+as ``make test-top`` and ``make test-top-2r`` run them (dv/tb), unit tests
+as ``make test-itp`` and ``make test-pck`` run them.
 
 First review
 ------------
@@ -50,8 +50,11 @@ DR-9  A loop delay of 12 cycles limited    high     Select-and-add detector, the
       timing error.                                 recurrence, two-stage Farrow: 9       and interpolator output to
                                                     cycles NCO to NCO.                    NCO 5 cycles
 DR-10 A jump of +1.6 samples at S = 3.33   medium   The adjustment is clamped so the      top-level ``phase_clamp``;
-      left a beat with one instant.                 next beat starts below 8 - S - 1/64,  itp unit ``adj_clamp``
-                                                    and the rest carries on.
+      left a beat with one instant, so              next beat starts below 8 - S - 1/64,  itp unit ``adj_clamp``;
+      the joint equalizer of ous_2r, with           and the rest carries on. Every        ous_2r ``lookahead`` (joint
+      one beat of look-ahead, lacked                active beat has two instants, so      taps at m = -2 and +2) and
+      z[k+2] for the last baud of the               one beat of look-ahead is enough.     ``phase_clamp`` on ous_2r
+      previous beat.
 ===== ==================================== ======== ===================================== ==============================
 
 Second review

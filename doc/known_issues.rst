@@ -37,6 +37,14 @@ this input SNR, so decision errors drive the Mueller-Muller detector, and
 the loop gains programmed by the harness are a choice of the harness, not
 part of the design.
 
+``ous_2r`` misses the same targets in bypass mode (``make targets-2r`` and
+``make targets-2r-full``), in fewer sectors. In the full set its output SNR
+is within 0.5 dB of its model in 1,882 of 2,000 sectors, least often in the
+lowest OSR band (348 of 432), 19 sectors slip, and the RMS timing error
+has a median of 0.045 T and meets 0.03 T in 142 sectors. Its loop runs on the
+one-reader gains with a delay of 12 beats instead of 9, which the harness
+has not retuned.
+
 Checks not run
 --------------
 
@@ -56,6 +64,11 @@ formal proofs beyond the packer    Not written. The packer's size and drain
                                    order is proved for every depth.
 Murphi models of the protocol      Not written. The block's main job is not a
                                    coherence or link protocol.
+ous_2r under Verilator             The ous_2r testbench passes Verilator's lint
+                                   but is not built or run there, so
+                                   ``test-top-vlt`` and ``coverage`` measure
+                                   ous_1r only, and the joint equalizer and
+                                   the second bank have no coverage figure.
 ================================== ============================================
 
 Weaknesses
@@ -79,3 +92,7 @@ Weaknesses
 - A beat dropped only because a close was pending does not drop the rest
   of its sector, so such a sector can have a hole in the middle. It is
   marked bad.
+- The ous_2r target harness writes the channel's reader offsets into the
+  zone exactly and designs the joint taps from the known reader amplitudes.
+  Nothing in the block estimates them, so the figures assume software
+  that knows both.

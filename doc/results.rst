@@ -2,10 +2,11 @@ Measured results
 ================
 
 We measure the timing front end the way the requirements state its targets:
-seeded sectors of Lorentzian readback go through ``ous_1r``, the bench dumps
-the ADC beats and the stream, and a floating-point model replays the same ADC
-samples with ideal processing. Every figure below names the make target that
-produced it. A figure that was not measured says so and why.
+seeded sectors of Lorentzian readback go through ``ous_1r`` (or ``ous_2r``,
+see Two readers), the bench dumps the ADC beats and the stream, and a
+floating-point model replays the same ADC samples with ideal processing.
+Every figure below names the make target that produced it. A figure that
+was not measured says so and why.
 
 Channel
 -------
@@ -350,3 +351,115 @@ lower loss at 18 bits than at 22 in every column, and at 20 bits at OSR
 2.00, which we have not traced. Note that these are means over six sectors
 a point, where one sector that slips or not moves the mean by tenths of a
 dB.
+
+Two readers
+-----------
+
+``ous_2r`` is measured the same way, on the same seeded sectors with a
+second reader added. The reader draws come from a generator of their own,
+so a sector of a given seed and id has the same bits, PW50, frequency and
+clock offsets, and reader-0 noise in the one-reader and the two-reader
+sets.
+
+=========================== ================================================
+parameter                   value
+=========================== ================================================
+reader offsets              each reader's track delayed by -2 to +2 samples,
+                            uniform in 1/64 steps, drawn per reader and
+                            sector
+reader amplitudes           reader 0 at 1.0, reader 1 from 0.7 to 1.0
+                            of the peak above
+noise                       16 dB input SNR on each reader, independent
+transition jitter           the same transitions for both readers
+=========================== ================================================
+
+The zone's OFFSET word holds the channel's offsets exactly. Both readers
+use the one-reader equalizer and target of the sector. The joint taps are
+the 2x5 minimum mean-square design on the two readers' baud-rate equalizer
+outputs (``dv/model/ous_common.py``), taking each reader's amplitude and
+its own noise, coloured by the equalizer. At OSR 2.00 with equal
+amplitudes, for example, it gives 5, -9, 147, -9, 5 (in 1/256) to each
+reader. The loop programming is that of the one-reader sets, so the loop
+runs with its delay of 12 beats on gains chosen for 9.
+
+The floating-point model interpolates each reader at its true instants
+(the bit instants delayed by its offset) and combines the two with the
+zone's joint taps. The gain of two readers over one compares the output
+SNR of ``ous_2r`` with that of reader 0 alone through the bit-true
+one-reader datapath, from the same NCO placement (the Python copy, which
+matches ``ous_1r`` baud for baud), and the model's gain compares the
+model's two-reader output with reader 0 alone in the same model.
+
+Both target runs (``make targets-2r`` with 12 sectors in CI, 4 at each of
+OSR 1.25, 2.00 and 3.33, and ``make targets-2r-full`` with 2,000 sectors
+outside it) also run the Python two-reader datapath on every dump, and its
+samples and decisions match the block's exactly, baud for baud, in every
+sector of both sets.
+
+============================ ====================== ========================= =========================
+target                       requirement            reduced set, 12 sectors   full set, 2,000 sectors
+============================ ====================== ========================= =========================
+acquisition phase error      at most 4 % of T in    not measured, acquisition not measured, acquisition
+                             99 % of sectors        not built                 not built
+acquisition frequency error  at most 100 ppm in     not measured, acquisition not measured, acquisition
+                             99 % of sectors        not built                 not built
+tracking RMS timing error    at most 0.03 T         median 0.045 T, worst     median 0.045 T, worst
+                                                    0.25 T, met in 2 sectors  0.35 T, met in 142 sectors
+cycle slips                  none                   3 in 1 sector             54 in 19 sectors
+output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 2 of 4, worst      met in 348 of 432, worst
+                             model                  loss 2.53 dB              loss 3.25 dB
+output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 4 of 4, worst      met in 863 of 888, worst
+                             model                  loss 0.30 dB              loss 7.68 dB
+output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 4 of 4, worst      met in 671 of 680, worst
+                             model                  loss 0.13 dB              loss 3.62 dB
+sync index                   exact                  exact in 12 of 12         exact in 1,981 of 2,000,
+                                                                              no mark in 17, off in 2
+sync fractional phase        within 1/32 T of the   met in 5 of 12, worst     met in 1,011 of 1,983,
+                             model                  0.14 T                    worst 54.11 T
+gain of two readers over     none (reported)        model 1.79 dB, block      model 1.89 dB, block
+one, mean                                           2.00 dB                   2.29 dB
+============================ ====================== ========================= =========================
+
+The model's output SNR is 9.8 to 9.9 dB in every OSR band of the full set,
+against about 8 dB for one reader, and the sectors cover clock offsets up
+to 500 ppm. The second reader also steadies the loop. In the full set 19
+sectors slip, against 395 for ``ous_1r`` with the same seeds, and the 1,981
+sectors without a slip lose a median of 0.19 dB against the model (0.35 dB
+in the lowest OSR band, 0.13 dB in the highest). The RMS timing error of
+those sectors has a median of 0.045 T and is never below 0.022 T, so
+tracking still misses 0.03 T with the loop gains of the one-reader sets.
+Over the sectors without a slip, the block gains 1.0 to 8.3 dB (median
+2.1 dB) over reader 0 alone through the one-reader datapath, more than the
+model's 1.9 dB, because one reader alone also loses more to timing error.
+The least gain of the full set, -6.1 dB, is in a sector that slips.
+
+The clock-offset study of ``ous_2r`` (``make study-ppm-2r``, four sectors
+a point, conditions of the one-reader study with two readers drawn as
+above) gives:
+
+===== ===== =========== =========== ============== ===== ===========
+OSR   ppm   model SNR   block SNR   worst loss     slips mean RMS
+                        (mean)      (one sector)         error
+===== ===== =========== =========== ============== ===== ===========
+1.25  0     9.46 dB     8.94 dB     0.83 dB        0     0.060 T
+1.25  100   10.17 dB    9.46 dB     1.05 dB        0     0.068 T
+1.25  200   9.09 dB     8.47 dB     0.86 dB        0     0.077 T
+1.25  300   10.01 dB    9.42 dB     0.94 dB        0     0.059 T
+1.25  400   9.19 dB     8.14 dB     2.92 dB        2     0.105 T
+1.25  500   10.66 dB    9.89 dB     0.99 dB        0     0.060 T
+2.00  0     9.63 dB     9.41 dB     0.28 dB        0     0.046 T
+2.00  100   10.19 dB    9.97 dB     0.28 dB        0     0.042 T
+2.00  200   10.04 dB    9.83 dB     0.27 dB        0     0.044 T
+2.00  300   9.48 dB     9.15 dB     0.42 dB        0     0.061 T
+2.00  400   9.62 dB     9.43 dB     0.35 dB        0     0.043 T
+2.00  500   9.44 dB     9.21 dB     0.28 dB        0     0.047 T
+3.33  0     10.40 dB    10.27 dB    0.15 dB        0     0.034 T
+3.33  100   9.72 dB     9.59 dB     0.16 dB        0     0.039 T
+3.33  200   10.03 dB    9.92 dB     0.15 dB        0     0.034 T
+3.33  300   9.48 dB     9.32 dB     0.21 dB        0     0.043 T
+3.33  400   9.07 dB     8.97 dB     0.13 dB        0     0.039 T
+3.33  500   9.36 dB     9.22 dB     0.22 dB        0     0.046 T
+===== ===== =========== =========== ============== ===== ===========
+
+At OSR 2.00 and 3.33 every point is within 0.5 dB of the model, up to
+500 ppm. At OSR 1.25 no point is, and the point at 400 ppm slips twice.

@@ -24,6 +24,16 @@ STEP_MAX = 0xF00000
 ADC_RATE_GHZ = 8.0 / 3.0
 SYNC_PATTERN = 0x5A3CF00D
 
+# Second reader: offsets in 1/64 sample, joint taps with JEQ_ONE as unity
+OFFSET_UNIT = 64
+OFFSET_MAX = 128
+JEQ_TAPS = 5
+JEQ_ONE = 256
+
+# NCO beats from a beat's bauds to the NCO beat its loop result reaches
+LOOP_DELAY = 9
+LOOP_DELAY_2R = 12
+
 # The TED gain and the loop gains below are set for these loop bandwidths
 # (the fraction of a phase error removed per NCO beat in each gear).
 GEAR_ALPHA = (1.0 / 8, 1.0 / 8, 1.0 / 16)
@@ -138,12 +148,68 @@ def acq_reference(target):
     return int(round(degrees / 90.0 * 65536)) & 0xFFFF
 
 
-def make_zone(osr_milli, pw50_centi, peak, snr_db, handoff, gears, step_ratio=1.0):
-    """The 32 zone words of one sector and the design facts the model needs."""
+def design_joint(osr, pw50_t, peak, snr_db, delay, target, coef, gains):
+    """2x5 joint equalizer by minimum mean-square error on the readers'
+    baud-rate equalizer outputs.
+
+    Each reader's FSE output at the baud instants is its amplitude times the
+    common equalized response plus noise of its own, coloured by the FSE.
+    The noise correlation at a lag of j bauds is taken from the FSE's
+    autocorrelation at j times the OSR samples, interpolated linearly.
+    Returns the taps in units of 1/JEQ_ONE, reader by reader, m = -2 .. 2.
+    """
+    period = osr
+    pw50 = pw50_t * osr
+    sigma2 = noise_variance(peak, snr_db, osr) + 1.0 / 12.0
+    taps = np.arange(FSE_TAPS)
+    lags = np.arange(-60, 61)
+    resp = np.array([FE_SCALE * peak * np.sum(coef * bit_response(delay - taps + lag * period, period, pw50)) for lag in lags])
+    auto = np.array([np.sum(coef[: FSE_TAPS - d] * coef[d:]) for d in range(FSE_TAPS)])
+
+    def noise(lag_samples):
+        lag = abs(lag_samples)
+        low = int(np.floor(lag))
+        if low >= FSE_TAPS - 1:
+            return 0.0
+        frac = lag - low
+        return FE_SCALE**2 * sigma2 * ((1.0 - frac) * auto[low] + frac * auto[low + 1])
+
+    half = JEQ_TAPS // 2
+    size = 2 * JEQ_TAPS
+    corr = np.zeros((size, size))
+    cross = np.zeros(size)
+    centre = len(lags) // 2
+    for a in range(size):
+        ra, ma = divmod(a, JEQ_TAPS)
+        ma -= half
+        for b in range(size):
+            rb, mb = divmod(b, JEQ_TAPS)
+            mb -= half
+            shift = mb - ma
+            ra_resp = resp[max(0, -shift): len(resp) - max(0, shift)]
+            rb_resp = resp[max(0, shift): len(resp) - max(0, -shift)]
+            corr[a, b] = gains[ra] * gains[rb] * np.sum(ra_resp * rb_resp)
+            if ra == rb:
+                corr[a, b] += noise((mb - ma) * period)
+        cross[a] = gains[ra] * sum(target[i] * resp[centre + i - ma] for i in range(3))
+    weights = linalg.solve(corr, cross, assume_a="pos")
+    codes = np.clip(np.round(weights * JEQ_ONE), -512, 511).astype(np.int64)
+    return codes.reshape(2, JEQ_TAPS)
+
+
+def make_zone(osr_milli, pw50_centi, peak, snr_db, handoff, gears, step_ratio=1.0, offsets=(0, 0), gains=None):
+    """The 32 zone words of one sector and the design facts the model needs.
+
+    With reader amplitudes in gains, the joint taps are the 2x5 design for
+    them; otherwise reader 0 passes alone.
+    """
     osr = osr_milli / 1000.0
     delay, target, coef = design_equalizer(osr, pw50_centi / 100.0, peak, snr_db)
     tap_codes = np.clip(np.round(coef * TAP_SCALE), TAP_MIN, TAP_MAX).astype(int)
     target_codes = np.clip(np.round(target), -512, 511).astype(int)
+    jeq = None
+    if gains is not None:
+        jeq = design_joint(osr, pw50_centi / 100.0, peak, snr_db, delay, target_codes, tap_codes / TAP_SCALE, gains)
     gain = ted_gain(osr, pw50_centi / 100.0, peak, delay, target_codes, tap_codes / TAP_SCALE)
     gain_preamble = ted_gain(osr, pw50_centi / 100.0, peak, delay, target_codes, tap_codes / TAP_SCALE, True)
     shifts = loop_shifts((gain_preamble, gain_preamble, gain), osr)
@@ -167,6 +233,12 @@ def make_zone(osr_milli, pw50_centi, peak, snr_db, handoff, gears, step_ratio=1.
     words[17] = 8 | (96 << 8) | (2 << 16) | (3 << 18)
     words[18] = 120 | (64 << 16)
     words[19] = acq_reference(target_codes)
+    words[20] = signed_field(offsets[0], 9) | (signed_field(offsets[1], 9) << 16)
+    if jeq is None:
+        jeq = np.zeros((2, JEQ_TAPS), dtype=np.int64)
+        jeq[0, JEQ_TAPS // 2] = JEQ_ONE
+    for m in range(JEQ_TAPS):
+        words[21 + m] = signed_field(jeq[0][m], 10) | (signed_field(jeq[1][m], 10) << 16)
     design = {
         "delay": float(delay),
         "target": target_codes,
@@ -199,6 +271,8 @@ def zone_fields(words):
         "gear2": (words[15] >> 16) & 0xFFFF,
         "handoff": words[16] & 0xFFFF,
         "bypass": (words[16] >> 16) & 1,
+        "offsets": [signed(words[20], 9), signed(words[20] >> 16, 9)],
+        "jeq": np.array([[signed(words[21 + m] >> (16 * r), 10) for m in range(JEQ_TAPS)] for r in range(2)], dtype=np.int64),
     }
 
 
@@ -211,12 +285,19 @@ SECTOR_FIELDS = (
 )
 
 
+# Reader line: count, channel offsets in 1/64 sample, amplitudes in 1/1000,
+# and the reader an asperity hits (2 for both)
+READER_FIELDS = ("readers", "offset0", "offset1", "gain0_milli", "gain1_milli", "asperity_reader")
+READER_DEFAULTS = {"readers": 1, "offset0": 0, "offset1": 0, "gain0_milli": 1000, "gain1_milli": 1000, "asperity_reader": 0}
+
+
 def sector_line(sector, words):
     values = [sector[name] for name in SECTOR_FIELDS]
     head = "sector " + " ".join("%08x" % v if name == "sync" else str(v) for name, v in zip(SECTOR_FIELDS, values))
     lines = [head]
     for half in range(2):
         lines.append("zone " + " ".join("%08x" % w for w in words[16 * half:16 * half + 16]))
+    lines.append("readers " + " ".join(str(sector.get(name, READER_DEFAULTS[name])) for name in READER_FIELDS))
     return "\n".join(lines) + "\n"
 
 
@@ -238,7 +319,7 @@ def _adc_lanes(text):
 
 def read_dump(path):
     """Parse one sector dump. Any line that is not understood is an error."""
-    sector = {"param": {}, "zone": [0] * 32, "bits": [], "instants": [], "adc": {}, "out": [], "reg": {}, "done": False}
+    sector = {"param": {}, "zone": [0] * 32, "bits": [], "instants": [], "adc": {}, "adc1": {}, "out": [], "reg": {}, "done": False}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split()
@@ -260,6 +341,8 @@ def read_dump(path):
                     sector["instants"].append(float(fields[3]))
                 elif tag == "adc" and len(fields) == 3:
                     sector["adc"][int(fields[1])] = _adc_lanes(fields[2])
+                elif tag == "adc1" and len(fields) == 3:
+                    sector["adc1"][int(fields[1])] = _adc_lanes(fields[2])
                 elif tag == "out" and len(fields) == 5:
                     sector["out"].append((int(fields[1], 16), int(fields[2], 16), int(fields[3], 16), int(fields[4])))
                 elif tag == "reg" and len(fields) == 3:
@@ -279,6 +362,13 @@ def read_dump(path):
         raise ParseError("%s: ADC beats not contiguous" % path)
     sector["adc_first"] = beats[0]
     sector["samples"] = np.array([c for b in beats for c in sector["adc"][b]], dtype=np.int64)
+    sector["readers"] = int(sector["param"].get("readers", 1))
+    if sector["readers"] > 1:
+        if sorted(sector["adc1"]) != beats:
+            raise ParseError("%s: the second reader's beats differ from the first's" % path)
+        sector["samples1"] = np.array([c for b in beats for c in sector["adc1"][b]], dtype=np.int64)
+    elif sector["adc1"]:
+        raise ParseError("%s: second reader beats in a one-reader dump" % path)
     sector["bits"] = np.array(sector["bits"], dtype=np.int64)
     sector["instants"] = np.array(sector["instants"])
     sector["fields"] = zone_fields(sector["zone"])

@@ -67,20 +67,46 @@ def farrow(window, mu_code, widths):
     return int(sat(value, widths["itp"]))
 
 
+def offset_window(equalized, base, mu_code, offset):
+    """Window and mu of one reader's bank: base is the sample of the instant's
+    lane, the offset in 1/64 sample is clamped to +-2 samples, and its
+    fraction carries into the next sample."""
+    offset = min(max(int(offset), -oc.OFFSET_MAX), oc.OFFSET_MAX)
+    whole = offset >> 6
+    total = mu_code + (offset & 63)
+    p = base + whole + (total >> 6)
+    return equalized[p - 1: p + 3], total & 63
+
+
+def joint_output(history, taps, k):
+    """y_k from the two readers' samples of the sector, zero outside it."""
+    acc = 0
+    for reader in range(2):
+        for i in range(oc.JEQ_TAPS):
+            j = k - (i - oc.JEQ_TAPS // 2)
+            if 0 <= j < len(history[reader]):
+                acc += int(taps[reader][i]) * history[reader][j]
+    return int(sat((acc + 128) >> 8, 10))
+
+
 class FixedLoop:
-    """One sector through NCO, Farrow, slicer, detector and loop filter.
+    """One sector through NCO, Farrow, joint equalizer (two readers), slicer,
+    detector and loop filter.
 
     This covers bypass mode with the front-end loops off and unit gain, as
-    the target bench programs it.
+    the target bench programs it. The NCO runs ahead of the slicer by the
+    joint equalizer's two bauds of look-ahead, which the loop delay of 12
+    beats allows.
     """
 
-    def __init__(self, sector, widths=None, start_phase=0):
+    def __init__(self, sector, widths=None, start_phase=0, readers=None):
         self.widths = dict(DEFAULT_WIDTHS)
         if widths:
             self.widths.update(widths)
         self.sector = sector
         self.fields = sector["fields"]
         self.start_phase = start_phase
+        self.readers = sector.get("readers", 1) if readers is None else readers
 
     def run(self, equalized=None, first_beat=0, last_beat=None, ideal_times=None):
         w = self.widths
@@ -92,76 +118,101 @@ class FixedLoop:
         guard = one >> 6
         step_min = (oc.STEP_MIN * one) >> oc.FRAC_W
         step_max = (oc.STEP_MAX * one) >> oc.FRAC_W
+        two = self.readers > 1
         if equalized is None:
             equalized = equalizer(front_end(sector["samples"], w), fields["taps"], w)
+        streams = [equalized]
+        if two:
+            streams.append(equalizer(front_end(sector["samples1"], w), fields["taps"], w))
         origin = 8 * sector["adc_first"]
+        end_beat = sector["adc_first"] + len(sector["samples"]) // 8 - 1
         if last_beat is None:
-            last_beat = sector["adc_first"] + len(sector["samples"]) // 8 - 2
+            last_beat = end_beat - 1
         step_zone = (fields["step"] * one) >> oc.FRAC_W
         if w["itp"] != 10:
             raise ValueError("the loop model runs at the 10-bit interpolator output only")
         g0, g1, g2 = (int(v) for v in fields["target"])
         ted_shift = w["ted_shift"]
+        delay = oc.LOOP_DELAY_2R if two else oc.LOOP_DELAY
+        ahead = 2 if two else 0
+        offsets = fields.get("offsets", [0, 0])
 
-        phase = self.start_phase
-        carry = 0
-        step = step_zone
-        baud = 0
-        tracking = False
+        nco = {"phase": self.start_phase, "carry": 0, "step": step_zone, "baud": 0, "tracking": False, "next": first_beat}
         pending = {}
+        beats = {}
+        history = [[], []]
+
+        def advance():
+            """Instants of the next NCO beat, then its phase update."""
+            beat = nco["next"]
+            use = step_zone if beat == first_beat else nco["step"]
+            instants = []
+            while len(instants) < 8 and nco["phase"] + len(instants) * use < eight:
+                instants.append(nco["phase"] + len(instants) * use)
+            if beat >= end_beat:
+                instants_out = []
+            else:
+                instants_out = instants
+            if not nco["tracking"] and nco["baud"] >= fields["handoff"]:
+                nco["tracking"] = True
+            first_baud = nco["baud"]
+            slots = []
+            for c in instants_out:
+                lane = c >> frac
+                mu_code = (c >> (frac - w["mu"])) & ((1 << w["mu"]) - 1)
+                base = 8 * beat + lane - origin
+                if two:
+                    z = []
+                    for reader in range(2):
+                        window, mu_reader = offset_window(streams[reader], base, mu_code, offsets[reader])
+                        z.append(farrow(window, mu_reader, w))
+                        history[reader].append(z[-1])
+                else:
+                    z = [farrow(streams[0][base - 1: base + 3], mu_code, w)]
+                slots.append((c, z, nco["baud"]))
+                nco["baud"] += 1
+            beats[beat] = (slots, nco["tracking"], first_baud)
+
+            adjust, delta = pending.pop(beat, (0, 0))
+            value = instants[-1] + use - eight + adjust + (0 if beat == first_beat else nco["carry"])
+            nco["phase"] = min(max(value, 0), eight - use - guard)
+            nco["carry"] = int(sat(value - nco["phase"], frac + 4))
+            nco["step"] = min(max(use + delta, step_min), step_max)
+            nco["next"] = beat + 1
+
         prev_a = [-1, -1]
         prev_z = None
         prev_d = None
-
         times = []
         samples = []
         decisions = []
         stream = []
         for beat in range(first_beat, last_beat):
-            use = step_zone if beat == first_beat else step
-            count = 0
-            instants = []
-            while count < 8 and phase + count * use < eight:
-                instants.append(phase + count * use)
-                count += 1
-            if not tracking and baud >= fields["handoff"]:
-                tracking = True
-            beat_tracking = tracking
-            first_baud = baud
+            while nco["next"] <= beat + ahead:
+                advance()
+            slots, beat_tracking, first_baud = beats.pop(beat)
             total = 0
-            for c in instants:
-                lane = c >> frac
-                mu_code = (c >> (frac - w["mu"])) & ((1 << w["mu"]) - 1)
-                base = 8 * beat + lane - origin
-                z = farrow(equalized[base - 1: base + 3], mu_code, w)
+            for c, z, k in slots:
+                y = joint_output(history, fields["jeq"], k) if two else z[0]
                 th = g1 * prev_a[0] + g2 * prev_a[1]
-                a = 1 if z - th >= 0 else -1
+                a = 1 if y - th >= 0 else -1
                 d = g0 * a + g1 * prev_a[0] + g2 * prev_a[1]
                 if prev_z is not None:
-                    total += z * prev_d - prev_z * d
-                prev_z, prev_d = z, d
+                    total += y * prev_d - prev_z * d
+                prev_z, prev_d = y, d
                 prev_a = [a, prev_a[0]]
                 times.append(8 * beat + c / one)
-                samples.append(z)
+                samples.append(y)
                 decisions.append(1 if a > 0 else 0)
-                stream.append(stream_sample(z, w))
-                baud += 1
+                stream.append(stream_sample(y, w))
 
-            # Loop filter, result used nine beats later
+            # Loop filter, result used nine beats later (twelve with two readers)
             ted_sum = int(sat(total >> ted_shift, w["ted"]))
             gear = 0 if first_baud < fields["gear1"] else (1 if first_baud < fields["gear2"] else 2)
             kp, ki = fields["shifts"][gear]
             adjust = int(sat((ted_sum << (frac - 6)) >> kp, frac + 4))
             delta = int(sat((ted_sum << (frac - 16)) >> ki if frac >= 16 else ted_sum >> (16 - frac + ki), 16))
-            pending[beat + 9] = (adjust, delta) if beat_tracking else (0, 0)
-
-            adjust, delta = pending.pop(beat, (0, 0))
-            excess = instants[-1] + use - eight
-            limit = eight - use - guard
-            value = excess + adjust + (0 if beat == first_beat else carry)
-            phase = min(max(value, 0), limit)
-            carry = int(sat(value - phase, frac + 4))
-            step = min(max(use + delta, step_min), step_max)
+            pending[beat + delay] = (adjust, delta) if beat_tracking else (0, 0)
 
         return {
             "times": np.array(times),

@@ -94,12 +94,10 @@ class Measurement:
             return np.array([])
         k = k[: count * TIMING_WINDOW]
         j = j[: count * TIMING_WINDOW]
-        local = self.model.ideal_time[j] - self.model.origin
         shift = np.zeros(count)
         for _ in range(iterations):
-            times = local + np.repeat(shift, TIMING_WINDOW)
-            value = of.interpolate(self.model.equalized, times)
-            slope = of.interpolate(self.model.equalized, times, derivative=True)
+            value = self.model.combined(j, np.repeat(shift, TIMING_WINDOW))
+            slope = self.model.combined(j, np.repeat(shift, TIMING_WINDOW), derivative=True)
             diff = (self.samples[k] - value).reshape(count, TIMING_WINDOW)
             slope = slope.reshape(count, TIMING_WINDOW)
             energy = np.sum(slope**2, axis=1)

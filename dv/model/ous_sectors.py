@@ -25,6 +25,10 @@ RESIDUAL_PPM = 100
 
 OSR_SET = (1250, 2000, 3330)
 
+# Second reader of the ous_2r sets: offsets of both readers up to the
+# specified 2 samples, and the second reader's amplitude against the first
+READER_GAIN_RANGE = (700, 1000)
+
 # Loop bandwidth per gear, as the fraction of a phase error removed per NCO
 # beat, or per baud where per_baud is set, and the integral gain as a
 # fraction of its square. The tracking gear is set per baud because the
@@ -70,10 +74,16 @@ def program_loop(words, design, osr_milli, pw50_centi, loop=None):
     return words, shifts
 
 
-def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, lead, snr=None, speed=None):
+def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, lead, snr=None, speed=None, reader=None):
     snr = SNR_DB if snr is None else snr
     speed = SPEED_PPM if speed is None else speed
-    words, design = oc.make_zone(osr, pw50, PEAK_LSB, snr, HANDOFF, LOOP["gears"], step_ratio)
+    reader = dict(oc.READER_DEFAULTS, **(reader or {}))
+    offsets = (0, 0)
+    gains = None
+    if reader["readers"] > 1:
+        offsets = (reader["offset0"], reader["offset1"])
+        gains = (reader["gain0_milli"] / 1000.0, reader["gain1_milli"] / 1000.0)
+    words, design = oc.make_zone(osr, pw50, PEAK_LSB, snr, HANDOFF, LOOP["gears"], step_ratio, offsets, gains)
     words, design["shifts"] = program_loop(words, design, osr, pw50)
     sector = {
         "id": sid,
@@ -94,6 +104,7 @@ def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, lead, snr=None,
         "lead": lead,
         "delay_micro": int(round(design["delay"] * 1e6)),
     }
+    sector.update(reader)
     info = {
         "delay": design["delay"],
         "step_ratio": step_ratio,
@@ -107,9 +118,29 @@ def _record(arguments):
     return sector_record(*arguments)
 
 
-def target_set(count, seed, reduced, jobs=1):
-    """Random sectors; the reduced set cycles the three OSR corners."""
+def reader_draw(rng, readers):
+    """Reader line of one sector; one-reader sets keep the defaults."""
+    if readers == 1:
+        return dict(oc.READER_DEFAULTS)
+    offsets = rng.integers(-oc.OFFSET_MAX, oc.OFFSET_MAX + 1, size=2)
+    return {
+        "readers": 2,
+        "offset0": int(offsets[0]),
+        "offset1": int(offsets[1]),
+        "gain0_milli": 1000,
+        "gain1_milli": int(rng.integers(READER_GAIN_RANGE[0], READER_GAIN_RANGE[1] + 1)),
+        "asperity_reader": 0,
+    }
+
+
+def target_set(count, seed, reduced, jobs=1, readers=1):
+    """Random sectors; the reduced set cycles the three OSR corners.
+
+    The reader draws come from a generator of their own, so a two-reader set
+    holds the same sectors as the one-reader set of its seed.
+    """
     rng = np.random.default_rng(seed)
+    reader_rng = np.random.default_rng(seed + 7919)
     calls = []
     for sid in range(count):
         if reduced:
@@ -122,16 +153,18 @@ def target_set(count, seed, reduced, jobs=1):
         residual = rng.uniform(-RESIDUAL_PPM, RESIDUAL_PPM) * 1e-6
         lead = int(rng.integers(32, 64))
         step_ratio = (1.0 + residual) / (1.0 + freq * 1e-6)
-        calls.append((sid, seed * 100000 + sid, osr, pw50, freq, clock, step_ratio, lead))
+        reader = reader_draw(reader_rng, readers)
+        calls.append((sid, seed * 100000 + sid, osr, pw50, freq, clock, step_ratio, lead, None, None, reader))
     if jobs > 1:
         with ProcessPoolExecutor(jobs) as pool:
             return list(pool.map(_record, calls, chunksize=16))
     return [_record(call) for call in calls]
 
 
-def ppm_set(per_point, seed):
+def ppm_set(per_point, seed, readers=1):
     """Clock offset sweep at a nominal zone step, no written frequency offset."""
     rng = np.random.default_rng(seed)
+    reader_rng = np.random.default_rng(seed + 7919)
     records = []
     sid = 0
     for osr in OSR_SET:
@@ -139,7 +172,8 @@ def ppm_set(per_point, seed):
             for _ in range(per_point):
                 pw50 = int(rng.integers(160, 261))
                 lead = int(rng.integers(32, 64))
-                records.append(sector_record(sid, seed * 100000 + sid, osr, pw50, 0, ppm, 1.0, lead, speed=0))
+                reader = reader_draw(reader_rng, readers)
+                records.append(sector_record(sid, seed * 100000 + sid, osr, pw50, 0, ppm, 1.0, lead, speed=0, reader=reader))
                 sid += 1
     return records
 
@@ -168,11 +202,12 @@ def main():
     parser.add_argument("--chunks", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--only", type=int, help="keep this sector alone, for a replay")
+    parser.add_argument("--readers", type=int, choices=(1, 2), default=1)
     args = parser.parse_args()
     if args.kind == "ppm":
-        records = ppm_set(args.count, args.seed)
+        records = ppm_set(args.count, args.seed, args.readers)
     else:
-        records = target_set(args.count, args.seed, args.kind == "reduced", args.jobs)
+        records = target_set(args.count, args.seed, args.kind == "reduced", args.jobs, args.readers)
     if args.only is not None:
         records = [r for r in records if r[0]["id"] == args.only]
         if not records:

@@ -26,6 +26,16 @@ CLEAN_SNR_MIN = 20.0
 FLOOR_MAX = 0.02
 NOISY = (3, 4, 5)
 
+# Two-reader sectors: offsets in 1/64 sample and the second reader's amplitude
+TWO_CLEAN = (6, 7, 8)
+TWO_NOISY = (9, 10, 11)
+TWO_READER = {"readers": 2, "offset0": 40, "offset1": -100, "gain0_milli": 1000, "gain1_milli": 800, "asperity_reader": 0}
+
+# Combining readers of amplitude 1 and 0.8 with independent noise gains at
+# most 10 log10(1.64), 2.1 dB, where noise dominates; the residual ISI they
+# share takes part of that
+TWO_GAIN_RANGE = (1.2, 2.6)
+
 
 def selftest_records():
     """Clean and noisy sectors at the three OSR corners, no offsets."""
@@ -37,12 +47,24 @@ def selftest_records():
         sid = len(osec.OSR_SET) + index
         records.append(osec.sector_record(sid, 7000 + sid, osr, 200, 0, 0, 1.0, 40, snr=16.0, speed=0))
         records[-1][0]["jitter_permille"] = 0
+    for snr, first in ((99.99, 6), (16.0, 9)):
+        for index, osr in enumerate(osec.OSR_SET):
+            sid = first + index
+            records.append(osec.sector_record(sid, 7000 + sid, osr, 200, 0, 0, 1.0, 40, snr=snr, speed=0, reader=TWO_READER))
+            records[-1][0]["jitter_permille"] = 0
     return records
 
 
-def readback(sector, times):
-    """Noiseless Lorentzian readback in ADC LSB, written from the channel definition."""
+def readback(sector, times, reader=None):
+    """Noiseless Lorentzian readback in ADC LSB, written from the channel definition.
+
+    For a reader of a two-reader sector, delayed by its offset and scaled by
+    its amplitude.
+    """
     param = sector["param"]
+    if reader is not None:
+        delayed = np.asarray(times) - param["offset%d" % reader] / oc.OFFSET_UNIT
+        return param["gain%d_milli" % reader] / 1000.0 * readback(sector, delayed)
     pw50 = param["spb"] * param["pw50_centi"] / 100.0
     levels = 2 * sector["bits"] - 1
     previous = np.concatenate(([param["idle_level"]], levels[:-1]))
@@ -76,8 +98,8 @@ def run(dumps, designs, checks):
     for path in oc.dump_files(dumps):
         sector = oc.read_dump(path)
         sectors[sector["id"]] = sector
-    checks.check("dumps", sorted(sectors) == list(range(6)), "sectors %s" % sorted(sectors))
-    if sorted(sectors) != list(range(6)):
+    checks.check("dumps", sorted(sectors) == list(range(12)), "sectors %s" % sorted(sectors))
+    if sorted(sectors) != list(range(12)):
         return
 
     # Clean ADC codes against an independent Lorentzian sum
@@ -158,6 +180,38 @@ def run(dumps, designs, checks):
         measure = om.Measurement(model, ox.stream_to_z(run_out["stream"], ox.DEFAULT_WIDTHS), run_out["bits"])
         floor = float(np.sqrt(np.mean(measure.timing_errors() ** 2))) if measure.ok else float("nan")
         checks.check("timing floor, sector %d" % sid, floor < FLOOR_MAX, "%.4f T RMS read with no error" % floor)
+
+    # Second reader: its own offset and amplitude, noise of its own
+    for sid in TWO_CLEAN:
+        sector = sectors[sid]
+        start = 8 * sector["param"]["start_beat"]
+        times = start + 8.0 * sector["adc_first"] + np.arange(len(sector["samples"]))
+        worst = 0
+        for reader, key in ((0, "samples"), (1, "samples1")):
+            expected = np.clip(np.floor(readback(sector, times, reader) + 0.5), -32, 31)
+            worst = max(worst, int(np.max(np.abs(expected - sector[key]))))
+        checks.check("clean readback of both readers, sector %d" % sid, worst <= 1, "largest code difference %d LSB" % worst)
+    for sid in TWO_NOISY:
+        sector = sectors[sid]
+        start = 8 * sector["param"]["start_beat"]
+        times = start + 8.0 * sector["adc_first"] + np.arange(len(sector["samples"]))
+        noise = [sector[key] - readback(sector, times, reader) for reader, key in ((0, "samples"), (1, "samples1"))]
+        inside = (np.abs(readback(sector, times, 0)) < 10) & (np.abs(readback(sector, times, 1)) < 10)
+        correlation = float(np.corrcoef(noise[0][inside], noise[1][inside])[0, 1])
+        ratio = np.var(noise[1][inside]) / (oc.noise_variance(osec.PEAK_LSB, 16.0, sector["param"]["spb"]) + 1.0 / 12.0)
+        checks.check("independent noise of the readers, sector %d" % sid, abs(correlation) < 0.05 and abs(ratio - 1.0) < 0.06,
+                     "correlation %.3f, second reader's noise measured/defined %.3f" % (correlation, ratio))
+
+    # Joint output of two ideally interpolated readers
+    for sid in TWO_CLEAN:
+        model = of.FloatModel(sectors[sid], designs[str(sid)]["delay"])
+        snr = model.output_snr()
+        checks.check("two-reader model SNR on a clean channel, sector %d" % sid, snr > CLEAN_SNR_MIN, "%.2f dB" % snr)
+    for sid in TWO_NOISY:
+        model = of.FloatModel(sectors[sid], designs[str(sid)]["delay"])
+        gain = model.output_snr() - model.single_snr()
+        checks.check("two-reader model gain over one, sector %d" % sid, TWO_GAIN_RANGE[0] < gain < TWO_GAIN_RANGE[1],
+                     "%.2f dB (joint %.2f dB, first reader %.2f dB)" % (gain, model.output_snr(), model.single_snr()))
 
     # Damaged dump refused
     with tempfile.TemporaryDirectory() as folder:

@@ -115,7 +115,8 @@ def ppm(args, designs, paths):
             print("error: " + error)
         return 1
     results = [r for r, _ in outcomes]
-    title = "DUT ous_1r" if args.source == "dut" else "bit-true Python datapath (no RTL)"
+    top = "ous_2r" if any(r.get("readers", 1) > 1 for r in results) else "ous_1r"
+    title = "DUT " + top if args.source == "dut" else "bit-true Python datapath of %s (no RTL)" % top
     print("Output SNR against sampling-clock offset, %s, nominal zone step" % title)
     print("OSR    ppm  sectors  model dB  measured dB  loss dB  slips  RMS T")
     table = []

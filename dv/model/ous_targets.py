@@ -60,6 +60,7 @@ def analyze(path, designs, source, compare=False):
         "pw50": param["pw50_centi"] / 100.0,
         "clock_ppm": param["clock_ppm"],
         "freq_ppm": param["freq_ppm"],
+        "readers": sector.get("readers", 1),
         "snr_float": model.output_snr(),
         "misses": [],
     }
@@ -103,6 +104,18 @@ def analyze(path, designs, source, compare=False):
             errors = check.timing_errors()
             result["python_rms"] = float(np.sqrt(np.mean(errors**2))) if len(errors) else float("nan")
             result["python_snr"] = check.output_snr()
+
+    if sector.get("readers", 1) > 1:
+        # The first reader alone, as ous_1r would read it: the float model and
+        # the bit-true one-reader datapath on the same dump
+        result["snr_float_single"] = model.single_snr()
+        step = sector["fields"]["step"] / oc.ONE
+        shift = sector["param"]["offset0"] / oc.OFFSET_UNIT
+        start = int(round(((model.ideal_time[0] + shift) % step) * oc.ONE))
+        single = ox.FixedLoop(sector, start_phase=start, readers=1).run()
+        check = om.Measurement(model, ox.stream_to_z(single["stream"], ox.DEFAULT_WIDTHS), single["bits"])
+        if check.ok:
+            result["snr_single"] = check.output_snr()
 
     misses = result["misses"]
     misses.extend(probe_misses)
@@ -181,6 +194,17 @@ def summarize(results, source):
             "model %.2f dB, worst loss %.2f dB (offsets to %d ppm)" % (np.mean([r["snr_float"] for r in band]), loss.max(), ppm),
             "%d/%d" % (meet, len(band)),
         ))
+    two = [r for r in results if "snr_float_single" in r]
+    if two:
+        float_gain = np.array([r["snr_float"] - r["snr_float_single"] for r in two])
+        rows.append(("gain of two readers over one, float model", "reported", "mean %.2f dB, least %.2f dB" % (float_gain.mean(), float_gain.min()), ""))
+        measured = [r for r in two if "snr_single" in r and "snr_dut" in r]
+        if measured:
+            gain = np.array([r["snr_dut"] - r["snr_single"] for r in measured])
+            label = "DUT ous_2r" if source == "dut" else "Python datapath"
+            rows.append(("gain of two readers over one, %s" % label, "reported",
+                         "mean %.2f dB, least %.2f dB (first reader alone through the one-reader datapath)" % (gain.mean(), gain.min()),
+                         "%d sectors" % len(measured)))
     if source == "dut":
         index = figure("sync_index_error")
         missing = sum(1 for r in results if not r.get("sync_found", 0))
@@ -225,7 +249,9 @@ def main():
             print("error: " + error)
         return 1
 
-    title = "DUT ous_1r" if args.source == "dut" else "bit-true Python datapath (no RTL)"
+    readers = max(r.get("readers", 1) for r in results)
+    top = "ous_2r" if readers > 1 else "ous_1r"
+    title = "DUT " + top if args.source == "dut" else "bit-true Python datapath of %s (no RTL)" % top
     print("Targets over %d sectors, %s, acquisition bypass" % (len(results), title))
     rows = summarize(results, args.source)
     widths = [max(len(row[i]) for row in rows) for i in range(4)]

@@ -33,6 +33,12 @@
 // Speed modulation is sinusoidal with a relative
 // amplitude of speed_mod (0.05 percent) and one period per speed_period_bits
 // (4,096) bits, with a random start phase.
+//
+// With readers = 2 every beat is also built for a second reader, read with
+// second_beat() after next_beat(). Reader r sees the track delayed by
+// reader_offset[r] samples and scaled by reader_gain[r], with noise of its
+// own. Asperities hit the readers that asperity_reader names (0 or 1, or 2
+// for both), and dropouts, being on the medium, hit both.
 
 class ous_channel;
 
@@ -80,6 +86,10 @@ class ous_channel;
   int unsigned defect_beats_min = 4;
   int unsigned defect_beats_max = 24;
   real dropout_depth = 0.05;
+  int unsigned readers = 1;
+  real reader_offset[2] = '{0.0, 0.0};
+  real reader_gain[2] = '{1.0, 1.0};
+  int unsigned asperity_reader = 0;
 
   localparam real PI = 3.14159265358979323846;
   localparam int LANES = 8;
@@ -90,10 +100,20 @@ class ous_channel;
   // Lorentzian tails are cut at this many PW50 on either side
   localparam real TAIL_PW50 = 16.0;
 
+  // Transitions are kept this many samples longer, for a delayed reader
+  localparam real OFFSET_MARGIN = 8.0;
+
   // Generator state
   local longint unsigned state;
   local bit gauss_ready;
   local real gauss_next;
+
+  // The second reader draws its noise from a generator of its own, so the
+  // first reader's samples are the same whatever the reader count
+  local longint unsigned state_second;
+  local bit gauss_ready_second;
+  local real gauss_next_second;
+  local logic [47:0] beat_second;
 
   // Sector record
   local bit bits[];
@@ -122,6 +142,8 @@ class ous_channel;
   function new(longint unsigned seed = 1);
     reseed(seed);
     gauss_next = 0.0;
+    gauss_next_second = 0.0;
+    beat_second = '0;
     level = -1;
     level_before = -1;
     cur = 0;
@@ -150,6 +172,8 @@ class ous_channel;
   function void reseed(longint unsigned seed);
     state = seed ^ 64'h6A09_E667_F3BC_C908;
     gauss_ready = 1'b0;
+    state_second = seed ^ 64'hBB67_AE85_84CA_A73B;
+    gauss_ready_second = 1'b0;
   endfunction
 
   // splitmix64
@@ -189,6 +213,27 @@ class ous_channel;
     gauss_next = radius * $sin(angle);
     gauss_ready = 1'b1;
     return radius * $cos(angle);
+  endfunction
+
+  // Gaussian of the second reader, splitmix64 and Box-Muller on its own state
+  function real gauss_second();
+    longint unsigned z;
+    real u[2];
+    if (gauss_ready_second) begin
+      gauss_ready_second = 1'b0;
+      return gauss_next_second;
+    end
+    for (int k = 0; k < 2; k++) begin
+      state_second = state_second + 64'h9E37_79B9_7F4A_7C15;
+      z = state_second;
+      z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+      z = z ^ (z >> 31);
+      u[k] = (real'(z >> 11) + 0.5) / 9007199254740992.0;
+    end
+    gauss_next_second = $sqrt(-2.0 * $ln(u[0])) * $sin(2.0 * PI * u[1]);
+    gauss_ready_second = 1'b1;
+    return $sqrt(-2.0 * $ln(u[0])) * $cos(2.0 * PI * u[1]);
   endfunction
 
   function real osr();
@@ -293,7 +338,8 @@ class ous_channel;
     end
 
     // Drop transitions whose tails no longer reach the output
-    while (trans_time.size() > 0 && trans_time[0] < real'(cur) - TAIL_PW50 * pw50_samples) begin
+    while (trans_time.size() > 0 &&
+           trans_time[0] < real'(cur) - TAIL_PW50 * pw50_samples - OFFSET_MARGIN) begin
       void'(trans_time.pop_front());
       void'(trans_amp.pop_front());
     end
@@ -362,12 +408,13 @@ class ous_channel;
   endfunction
 
   // Fast rise, exponential decay, ended after its length
-  function real asperity_level(longint n);
+  function real asperity_level(longint n, int reader = 0);
     real sum;
     real age;
     longint d;
     int e;
     sum = 0.0;
+    if (asperity_reader != 2 && int'(asperity_reader) != reader) return 0.0;
     for (e = 0; e < asperity_start.size(); e++) begin
       d = n - asperity_start[e];
       if (d >= 0 && d < asperity_len[e]) begin
@@ -390,15 +437,30 @@ class ous_channel;
     return int'(r);
   endfunction
 
+  // Sample n of the second reader, before quantization
+  function real second_value(longint n);
+    real x;
+    x = peak_lsb * reader_gain[1] * readback(real'(n) - reader_offset[1]) * defect_gain(n);
+    x += asperity_level(n, 1) + real'(dc_milli) / 1000.0;
+    if (noise_sigma > 0.0) x += noise_sigma * gauss_second();
+    return x;
+  endfunction
+
   function int next_sample();
     real x;
-    while (trans_time.size() > 0 && trans_time[0] < real'(cur) - TAIL_PW50 * pw50_samples) begin
+    while (trans_time.size() > 0 &&
+           trans_time[0] < real'(cur) - TAIL_PW50 * pw50_samples - OFFSET_MARGIN) begin
       void'(trans_time.pop_front());
       void'(trans_amp.pop_front());
     end
-    x = peak_lsb * readback(real'(cur)) * defect_gain(cur);
+    if (readers > 1) begin
+      x = peak_lsb * reader_gain[0] * readback(real'(cur) - reader_offset[0]) * defect_gain(cur);
+    end else begin
+      x = peak_lsb * readback(real'(cur)) * defect_gain(cur);
+    end
     x += asperity_level(cur) + real'(dc_milli) / 1000.0;
     if (noise_sigma > 0.0) x += noise_sigma * gauss();
+    if (readers > 1) beat_second[6*(cur%LANES)+:6] = 6'(quantize(second_value(cur)));
     cur++;
     return quantize(x);
   endfunction
@@ -407,6 +469,11 @@ class ous_channel;
     logic [47:0] beat;
     for (int i = 0; i < LANES; i++) beat[6*i+:6] = 6'(next_sample());
     return beat;
+  endfunction
+
+  // Second reader's beat of the last next_beat(), zero with one reader
+  function logic [47:0] second_beat();
+    return (readers > 1) ? beat_second : 48'h0;
   endfunction
 
 endclass

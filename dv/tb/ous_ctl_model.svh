@@ -5,7 +5,7 @@ class ous_ctl_model;
   localparam int WINDOW = 4;
   localparam int HIST = 64;
   localparam int COPY_CYCLES = 33;
-  localparam int READERS = 1;
+  localparam int READERS = OUS_TB_READERS;
 
   // Volatile registers kept in the history
   localparam int V_STATUS = 0;

@@ -10,12 +10,18 @@ class ous_adc_driver;
   longint beats;
   int idle_amplitude;
 
+  // The second reader copies the first unless its own queue has a beat or
+  // the channel builds two readers
+  bit [47:0] queue_second[$];
+  bit [47:0] second;
+
   function new(virtual ous_adc_if vif, ous_channel channel);
     this.vif = vif;
     this.channel = channel;
     use_channel = 1'b0;
     beats = 0;
     idle_amplitude = 0;
+    second = '0;
   endfunction
 
   function bit [47:0] idle_beat();
@@ -28,18 +34,27 @@ class ous_adc_driver;
 
   function bit [47:0] next();
     bit [47:0] b;
+    bit from_channel;
+    from_channel = 1'b0;
     if (queue.size() > 0) b = queue.pop_front();
-    else if (use_channel) b = channel.next_beat();
-    else b = idle_beat();
+    else if (use_channel) begin
+      b = channel.next_beat();
+      from_channel = 1'b1;
+    end else b = idle_beat();
+    if (queue_second.size() > 0) second = queue_second.pop_front();
+    else if (from_channel && channel.readers > 1) second = channel.second_beat();
+    else second = b;
     beats++;
     return b;
   endfunction
 
   task run();
-    vif.adc_data = '0;
+    vif.adc_data  = '0;
+    vif.adc1_data = '0;
     forever begin
       @(negedge vif.clk);
-      vif.adc_data = next();
+      vif.adc_data  = next();
+      vif.adc1_data = second;
     end
   endtask
 endclass

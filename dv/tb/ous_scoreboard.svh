@@ -79,7 +79,7 @@ class ous_scoreboard;
     this.axis_vif = axis_vif;
     ctl = new();
     pck = new();
-    dp = new();
+    dp = new(OUS_TB_READERS);
     cg_close = new();
     cg_last = new();
     cg_slots = new();
@@ -111,6 +111,7 @@ class ous_scoreboard;
     s.rst_n = (sys_vif.mon_cb.rst_n === 1'b1);
     s.irq = sys_vif.mon_cb.irq;
     s.adc = adc_vif.mon_cb.adc_data;
+    s.adc1 = adc_vif.mon_cb.adc1_data;
     s.rd_gate = gate_vif.mon_cb.rd_gate;
     s.zone_sel = gate_vif.mon_cb.zone_sel;
     s.psel = apb_vif.mon_cb.psel;
@@ -199,7 +200,7 @@ class ous_scoreboard;
   function ous_bus_t datapath(const ref ous_cycle_t s, bit [OUS_SF_W-1:0] sf);
     ous_bus_t b;
     dp.cycle(s.adc, sf, ctl.cfg_stage, ctl.cfg_sync_pattern, ctl.cfg_sync_ctrl, ctl.cfg_sync_window,
-             ctl.cfg_ta_ctrl, ctl.cfg_dropout_ctrl);
+             ctl.cfg_ta_ctrl, ctl.cfg_dropout_ctrl, s.adc1);
     b.cnt = 3'(dp.out_cnt);
     for (int j = 0; j < OUS_SLOTS; j++) begin
       b.sample[j] = 8'(dp.out_sample[j]);

@@ -1,4 +1,4 @@
-// Top-level testbench of ous_1r
+// Top-level testbench of ous_1r, or of ous_2r with OUS_TB_2R defined
 
 module ous_tb_top;
   import ous_tb_pkg::*;
@@ -12,10 +12,18 @@ module ous_tb_top;
   ous_apb_if apb (.clk(clk));
   ous_axis_if axis (.clk(clk));
 
+`ifdef OUS_TB_2R
+  ous_2r dut (
+      .clk(clk),
+      .rst_n(sys.rst_n),
+      .adc0_data(adc.adc_data),
+      .adc1_data(adc.adc1_data),
+`else
   ous_1r dut (
       .clk(clk),
       .rst_n(sys.rst_n),
       .adc_data(adc.adc_data),
+`endif
       .rd_gate(gate.rd_gate),
       .zone_sel(gate.zone_sel),
       .apb_psel(apb.psel),

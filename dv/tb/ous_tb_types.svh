@@ -4,6 +4,7 @@ typedef struct {
   bit          rst_n;
   logic        irq;
   logic [47:0] adc;
+  logic [47:0] adc1;
   logic        rd_gate;
   logic [3:0]  zone_sel;
   logic        psel;
@@ -52,3 +53,10 @@ typedef struct {
   bit [31:0] rdata;
   bit        slverr;
 } ous_apb_xfer_t;
+
+// Reader count of the top under test
+`ifdef OUS_TB_2R
+localparam int OUS_TB_READERS = 2;
+`else
+localparam int OUS_TB_READERS = 1;
+`endif

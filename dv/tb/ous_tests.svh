@@ -32,16 +32,20 @@ class ous_tests;
   localparam bit [23:0] STEP_200 = 24'h800000;
   localparam bit [23:0] STEP_333 = 24'hD51EB8;
   localparam bit [31:0] MARK = 32'hB38F_0E5A;
+  localparam int LOOP_BEATS = (OUS_TB_READERS > 1) ? OUS_LAT_LOOP_2R : OUS_LAT_LOOP;
+  localparam int BACK_CYCLES = (OUS_TB_READERS > 1) ? OUS_LAT_BACK_2R : OUS_LAT_BACK;
 
   ous_env env;
   string name;
   bit count_check;
   int checks;
+  bit joint_random;
 
   function new(ous_env env);
     this.env = env;
     count_check = 1'b1;
     checks = 0;
+    joint_random = 1'b0;
   endfunction
 
   function void expect_equal(longint got, longint want, string what);
@@ -92,6 +96,7 @@ class ous_tests;
     ous_zone_cfg cfg;
     cfg = new();
     cfg.readback(step, env.channel.pw50_centi, 16'(handoff));
+    if (joint_random) randomize_joint(cfg);
     if (kp0 >= 0) begin
       cfg.kp[0] = 5'(kp0);
       cfg.gear1 = 16'hFFFF;
@@ -1253,8 +1258,10 @@ class ous_tests;
     $display("MEASURE loop: NCO to NCO %0d cycles, interpolator output to NCO %0d cycles",
              react_beat - track_beat - 1, react_beat - track_beat - 1 - OUS_LAT_ITP);
     expect_true(first_diff >= 0, "the closed loop never changed a sample");
-    expect_equal(react_beat - track_beat, OUS_LAT_LOOP + 1,
+    expect_equal(react_beat - track_beat, LOOP_BEATS + 1,
                  "beats from the first tracking beat to the first moved instant");
+    expect_equal(react_beat - track_beat - 1 - OUS_LAT_ITP, BACK_CYCLES,
+                 "interpolator output to NCO");
     expect_true(react_beat - track_beat - 1 - OUS_LAT_ITP <= 10,
                 "interpolator output to NCO above 10 cycles");
     expect_equal(open_loop.count(), 160, "open-loop samples");
@@ -1346,6 +1353,8 @@ class ous_tests;
     expect_true(env.sb.rx.size() == 8, "eight sectors received");
   endtask
 
+  `include "ous_tests_2r.svh"
+
   // ---------------------------------------------------------------------
 
   task run(string test_name, output bit known);
@@ -1376,6 +1385,17 @@ class ous_tests;
       "step_sat": t_step_sat();
       "weak_sector": t_weak_sector();
       "gain_limits": t_gain_limits();
+      default: known = 1'b0;
+    endcase
+    if (known || OUS_TB_READERS < 2) return;
+    known = 1'b1;
+    case (test_name)
+      "offsets": t_offsets();
+      "offset_wrap": t_offset_wrap();
+      "lane7_offset": t_lane7_offset();
+      "asperity_one": t_asperity_one();
+      "lookahead": t_lookahead();
+      "random_2r": t_random_2r();
       default: known = 1'b0;
     endcase
   endtask

@@ -24,6 +24,8 @@ class ous_zone_cfg;
   bit [15:0] handoff;
   bit bypass;
   bit [31:0] reserved[OUS_ZONE_WORDS];
+  bit signed [8:0] offset[2];
+  bit signed [9:0] jeq[2][OUS_JEQ_TAPS];
 
   constraint c_step {step inside {[OUS_STEP_MIN : 24'hD55555]};}
 
@@ -60,6 +62,21 @@ class ous_zone_cfg;
     gear2   = 16'd256;
     handoff = 16'hFFFF;
     bypass  = 1'b1;
+    offset  = '{9'sd0, 9'sd0};
+    joint_mean();
+  endfunction
+
+  // Joint taps: on ous_2r the rounded mean of both readers, so that a
+  // second reader that copies the first gives the first reader's samples
+  // exactly; on ous_1r reader 0 alone, which it ignores anyway
+  function void joint_mean();
+    foreach (jeq[r, i]) jeq[r][i] = '0;
+    if (OUS_TB_READERS > 1) begin
+      jeq[0][OUS_JEQ_TAPS/2] = 10'sd128;
+      jeq[1][OUS_JEQ_TAPS/2] = 10'sd128;
+    end else begin
+      jeq[0][OUS_JEQ_TAPS/2] = 10'sd256;
+    end
   endfunction
 
   // A zone for the Lorentzian channel, loop closed after handoff bauds
@@ -136,13 +153,17 @@ class ous_zone_cfg;
       OUS_ZW_ACQ_WIN: v = 32'h0002_3008;
       OUS_ZW_ACQ_LIMIT: v = 32'h0100_0200;
       OUS_ZW_ACQ_REF: v = 32'h0000_2000;
-      OUS_ZW_OFFSET: v = '0;
+      OUS_ZW_OFFSET: begin
+        v[OUS_ZF_OFS0_LSB+:OUS_ZF_OFS_W] = offset[0];
+        v[OUS_ZF_OFS1_LSB+:OUS_ZF_OFS_W] = offset[1];
+      end
       default:
       if (w >= OUS_ZW_FSE_TAP0 && w < OUS_ZW_FSE_TAP0 + 8) begin
         v[9:0]   = taps[2*(w-OUS_ZW_FSE_TAP0)];
         v[25:16] = taps[2*(w-OUS_ZW_FSE_TAP0)+1];
-      end else if (w >= OUS_ZW_JEQ_TAP0 && w < OUS_ZW_JEQ_TAP0 + 5) begin
-        v = (w == OUS_ZW_JEQ_TAP0 + 2) ? 32'h0000_0100 : 32'h0;
+      end else if (w >= OUS_ZW_JEQ_TAP0 && w < OUS_ZW_JEQ_TAP0 + OUS_JEQ_TAPS) begin
+        v[OUS_ZF_JEQ0_LSB+:OUS_ZF_JEQ_W] = jeq[0][w-OUS_ZW_JEQ_TAP0];
+        v[OUS_ZF_JEQ1_LSB+:OUS_ZF_JEQ_W] = jeq[1][w-OUS_ZW_JEQ_TAP0];
       end else v = reserved[w];
     endcase
     return v;

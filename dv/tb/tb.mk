@@ -1,4 +1,4 @@
-# Top-level tests of ous_1r, in the simulator and under Verilator
+# Top-level tests of ous_1r and ous_2r, in the simulator and under Verilator
 
 TB_DIR := dv/tb
 TB_BUILD := $(BUILD)/tb
@@ -15,13 +15,29 @@ TB_RUNS := regs:1 zero_phase:2 seven:3 sync_window:4 sync_end:5 osr125:6 osr200:
 	seq_stress:3 copy_edges:19 hold:20 step_sat:21 weak_sector:22 gain_limits:23
 TB_RAND_RUNS := random_init:31 random_init:40
 
-# One run: prints its verdict line and leaves a log
+# ous_2r: its own tests, then the ous_1r tests that apply to two readers.
+# CI runs TB2_RUNS; TB2_FULL_RUNS adds the rest of the ous_1r set.
+TB2_FILES := $(TB_DIR)/tb_2r.f
+TB2_BUILD := $(BUILD)/tb_2r
+TB2_DUT := ous_2r
+TB2_OWN_RUNS := offsets:41 offset_wrap:42 lane7_offset:43 asperity_one:44 lookahead:45 \
+	random_2r:47
+TB2_RUNS := $(TB2_OWN_RUNS) regs:1 zero_phase:2 seven:3 osr125:6 osr333:8 phase_clamp:15 \
+	loop_latency:16 hold:20 random:17 reset_mid:14
+TB2_RAND_RUNS := random_init:31
+TB2_FULL_RUNS := $(TB2_RUNS) sync_window:4 sync_end:5 osr200:7 osr_switch:9 conflicts:10 \
+	backpressure:11 long_stall:12 close_lost:13 random:18 seq_stress:1 copy_edges:19 \
+	step_sat:21 weak_sector:22 gain_limits:23 offsets:51 offset_wrap:52 random_2r:53 random_2r:54
+
+# One run: prints its verdict line and leaves a log. Arguments: test:seed,
+# plain or rand, file list, log folder, design top.
 define tb_one
-test=$${1%%:*}; seed=$${1##*:}; mode=$$2; log=$(TB_BUILD)/$$test-$$seed.log; \
+test=$${1%%:*}; seed=$${1##*:}; mode=$$2; files=$$3; build=$$4; dut=$$5; \
+log=$$build/$$test-$$seed.log; \
 if [ "$$mode" = rand ]; then \
-  $(call sim_run_rand,$(TB_FILES),$(TB_TOP),$$seed,$(TB_DUT),+TEST=$$test +SEED=$$seed) >$$log 2>&1; \
+  $(call sim_run_rand,$$files,$(TB_TOP),$$seed,$$dut,+TEST=$$test +SEED=$$seed) >$$log 2>&1; \
 else \
-  $(call sim_run,$(TB_FILES),$(TB_TOP),$$seed,+TEST=$$test +SEED=$$seed) >$$log 2>&1; \
+  $(call sim_run,$$files,$(TB_TOP),$$seed,+TEST=$$test +SEED=$$seed) >$$log 2>&1; \
 fi; \
 status=$$?; \
 if [ $$status -eq 0 ] && grep -q "^PASS $$test seed $$seed" $$log; then \
@@ -33,24 +49,35 @@ fi
 endef
 export TB_ONE_SCRIPT = $(tb_one)
 
-.PHONY: test-top test-top-vlt
-
-test-top:
-	@mkdir -p $(TB_BUILD)
-	@rm -f $(TB_BUILD)/verdicts.txt
-	@( for run in $(TB_RUNS); do echo "$$run plain"; done; \
-	   for run in $(TB_RAND_RUNS); do echo "$$run rand"; done ) | \
-	  xargs -P $(TB_JOBS) -L 1 bash -c "$$TB_ONE_SCRIPT" tb_one | tee $(TB_BUILD)/verdicts.txt
-	@pass=$$(grep -c '^PASS' $(TB_BUILD)/verdicts.txt); fail=$$(grep -c '^FAIL' $(TB_BUILD)/verdicts.txt); \
-	  total=$$(( $(words $(TB_RUNS)) + $(words $(TB_RAND_RUNS)) )); \
+# $(call tb_suite,FILES,BUILD,DUT,RUNS,RAND_RUNS): every run, then one count
+define tb_suite
+	@mkdir -p $(2)
+	@rm -f $(2)/verdicts.txt
+	@( for run in $(4); do echo "$$run plain $(1) $(2) $(3)"; done; \
+	   for run in $(5); do echo "$$run rand $(1) $(2) $(3)"; done ) | \
+	  xargs -P $(TB_JOBS) -L 1 bash -c "$$TB_ONE_SCRIPT" tb_one | tee $(2)/verdicts.txt
+	@pass=$$(grep -c '^PASS' $(2)/verdicts.txt); fail=$$(grep -c '^FAIL' $(2)/verdicts.txt); \
+	  total=$$(( $(words $(4)) + $(words $(5)) )); \
 	  missing=$$(( total - pass - fail )); fail=$$(( fail + missing )); \
-	  for run in $(TB_RUNS) $(TB_RAND_RUNS); do \
-	    grep -q -E "^(PASS|FAIL) $${run%%:*} seed $${run##*:}( |$$)" $(TB_BUILD)/verdicts.txt || \
+	  for run in $(4) $(5); do \
+	    grep -q -E "^(PASS|FAIL) $${run%%:*} seed $${run##*:}( |$$)" $(2)/verdicts.txt || \
 	      echo "FAIL $$run: no verdict"; \
 	  done; \
-	  grep -h '^MEASURE' $(TB_BUILD)/*.log 2>/dev/null | sort -u; \
+	  grep -h '^MEASURE' $(2)/*.log 2>/dev/null | sort -u; \
 	  echo "$$pass passed, $$fail failed"; \
 	  [ $$fail -eq 0 ]
+endef
+
+.PHONY: test-top test-top-vlt test-top-2r test-top-2r-full
+
+test-top:
+	$(call tb_suite,$(TB_FILES),$(TB_BUILD),$(TB_DUT),$(TB_RUNS),$(TB_RAND_RUNS))
+
+test-top-2r:
+	$(call tb_suite,$(TB2_FILES),$(TB2_BUILD),$(TB2_DUT),$(TB2_RUNS),$(TB2_RAND_RUNS))
+
+test-top-2r-full:
+	$(call tb_suite,$(TB2_FILES),$(TB2_BUILD)/full,$(TB2_DUT),$(TB2_FULL_RUNS),$(TB2_RAND_RUNS) random_init:40)
 
 # Verilator: one coverage build, one build from a random initial state
 TB_VLT_FLAGS := --binary --timing --assert --timescale 1ns/1ps --coverage-line --coverage-user \

@@ -40,6 +40,10 @@ class ous_beat;
   int epoch;
   bit track;
 
+  // Each reader's interpolated slots in ous_2r. The joint equalizer then
+  // writes its output over slot_z, which the slicer takes.
+  int slot_zr[2][OUS_SLOTS];
+
   // Slicer, detector and loop filter
   int slot_sample[OUS_SLOTS];
   bit slot_bit[OUS_SLOTS];
@@ -82,6 +86,8 @@ class ous_beat;
       slot_lane[j] = 0;
       slot_mu[j] = 0;
       slot_z[j] = 0;
+      slot_zr[0][j] = 0;
+      slot_zr[1][j] = 0;
       slot_sample[j] = 0;
       slot_bit[j] = 0;
       slot_ideal[j] = 0;

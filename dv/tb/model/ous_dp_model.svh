@@ -1,7 +1,9 @@
 // Bit-true, cycle-stepped model of the datapath from ADC beat to packer input.
 // Every unit runs on the beat that is at its input in the current cycle and
 // captures its fields in that cycle, so the model keeps the RTL latencies
-// and loop delays. Beats live in a ring of records until they leave.
+// and loop delays. Beats live in a ring of records until they leave. With
+// two readers the second reader's front end and equalizer run on a second
+// ring, and the joint equalizer sits between interpolator and slicer.
 
 `ifndef OUS_DP_MODEL_SVH
 `define OUS_DP_MODEL_SVH
@@ -13,17 +15,24 @@ class ous_dp_model;
   localparam longint AtFe = longint'(OUS_LAT_CTL);
   localparam longint AtFse = longint'(OUS_LAT_FE);
   localparam longint AtNco = longint'(OUS_LAT_NCO);
-  localparam longint AtTl = AtNco + longint'(OUS_LAT_ITP);
-  localparam longint AtSm = AtTl + longint'(OUS_LAT_TL);
-  localparam longint AtOut = AtSm + longint'(OUS_LAT_SM);
+  localparam longint AtJeq = AtNco + longint'(OUS_LAT_ITP);
+  longint AtTl;
+  longint AtSm;
+  longint AtOut;
+  longint LoopDelay;
 
+  int readers;
   ous_fe_model fe;
   ous_fse_model fse;
+  ous_fe_model fe_second;
+  ous_fse_model fse_second;
   ous_itp_model itp;
+  ous_jeq_model jeq;
   ous_tl_model tl;
   ous_sm_model sm;
 
   ous_beat ring[64];
+  ous_beat ring_second[64];
   longint cycle_count;
 
   // Bus into the packer in the last cycle
@@ -65,23 +74,40 @@ class ous_dp_model;
   longint nco_carry;
   bit nco_loop_applied;
 
-  function new();
+  function new(int readers = 1);
+    this.readers = readers;
+    AtTl = AtJeq + ((readers > 1) ? longint'(OUS_LAT_JEQ) : 0);
+    AtSm = AtTl + longint'(OUS_LAT_TL);
+    AtOut = AtSm + longint'(OUS_LAT_SM);
+    LoopDelay = (readers > 1) ? longint'(OUS_LAT_LOOP_2R) : longint'(OUS_LAT_LOOP);
     fe  = new();
     fse = new();
+    fe_second = new();
+    fse_second = new();
     itp = new();
+    jeq = new();
     tl  = new();
     sm  = new();
-    for (int i = 0; i < 64; i++) ring[i] = new();
+    for (int i = 0; i < 64; i++) begin
+      ring[i] = new();
+      ring_second[i] = new();
+    end
     reset();
   endfunction
 
   function void reset();
     fe.reset();
     fse.reset();
+    fe_second.reset();
+    fse_second.reset();
     itp.reset();
+    jeq.reset();
     tl.reset();
     sm.reset();
-    for (int i = 0; i < 64; i++) ring[i].clear(-1);
+    for (int i = 0; i < 64; i++) begin
+      ring[i].clear(-1);
+      ring_second[i].clear(-1);
+    end
     cycle_count = 0;
     clear_outputs();
     step = OUS_STEP_RESET;
@@ -90,6 +116,10 @@ class ous_dp_model;
   // Record of beat b; beats before the first cycle are empty bubbles
   function ous_beat beat_at(longint b);
     return ring[int'(((b%Ring)+Ring)%Ring)];
+  endfunction
+
+  function ous_beat second_at(longint b);
+    return ring_second[int'(((b%Ring)+Ring)%Ring)];
   endfunction
 
   // Record of beat b while it is still held, otherwise null
@@ -137,9 +167,11 @@ class ous_dp_model;
 
   function void cycle(bit [47:0] adc, bit [3:0] sf, bit [31:0] stage[32], bit [31:0] sync_pattern,
                       bit [31:0] sync_ctrl, bit [31:0] sync_window, bit [31:0] ta_ctrl,
-                      bit [31:0] dropout_ctrl);
+                      bit [31:0] dropout_ctrl, bit [47:0] adc_second = '0);
     ous_beat beat;
+    ous_beat second;
     longint  c;
+    bit hold_first;
 
     c = cycle_count;
     clear_outputs();
@@ -149,16 +181,34 @@ class ous_dp_model;
     beat.clear(c);
     beat.adc = adc;
     beat.sf = sf;
+    second = second_at(c);
+    second.clear(c);
+    second.adc = adc_second;
+    second.sf = sf;
 
-    // Front end
+    // Front end. Each reader's loops freeze on its own flags, and every
+    // later unit sees the OR of both holds.
     beat = beat_at(c - AtFe);
     if (beat.is_capture()) fe.capture(stage, ta_ctrl, dropout_ctrl);
     ev_hold = fe.process(beat);
+    if (readers > 1) begin
+      second = second_at(c - AtFe);
+      if (second.is_capture()) fe_second.capture(stage, ta_ctrl, dropout_ctrl);
+      void'(fe_second.process(second));
+      hold_first = beat.hold;
+      beat.hold = hold_first || second.hold;
+      ev_hold = beat.hold && beat.is_active();
+    end
 
     // Equalizer
     beat = beat_at(c - AtFse);
     if (beat.is_capture()) fse.capture(stage);
     fse.process(beat);
+    if (readers > 1) begin
+      second = second_at(c - AtFse);
+      if (second.is_capture()) fse_second.capture(stage);
+      fse_second.process(second);
+    end
 
     // NCO and interpolators
     beat = beat_at(c - AtNco);
@@ -172,8 +222,11 @@ class ous_dp_model;
             c - AtNco + 1
         ),
         beat_at(
-            c - AtNco - longint'(OUS_LAT_LOOP))
+            c - AtNco - LoopDelay)
     );
+    if (readers > 1)
+      itp.second_reader(beat, beat_at(c - AtNco - 1), beat_at(c - AtNco + 1), second_at(c - AtNco),
+                        second_at(c - AtNco - 1), second_at(c - AtNco + 1));
     step = itp.step[OUS_STEP_W-1:0];
     nco_beat = c - AtNco;
     nco_phase = beat.nco_phase;
@@ -182,6 +235,14 @@ class ous_dp_model;
     nco_dstep = beat.nco_dstep;
     nco_carry = beat.nco_carry;
     nco_loop_applied = beat.loop_applied;
+
+    // Joint equalizer, on the beat the slicer takes next
+    if (readers > 1) begin
+      beat = beat_at(c - AtTl);
+      if (beat.is_capture()) jeq.capture(stage);
+      jeq.process(beat_at(c - AtTl - 2), beat_at(c - AtTl - 1), beat, beat_at(c - AtTl + 1),
+                  beat_at(c - AtTl + 2));
+    end
 
     // Slicer, detector and loop filter
     beat = beat_at(c - AtTl);

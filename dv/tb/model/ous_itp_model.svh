@@ -9,6 +9,7 @@ class ous_itp_model;
   // Captured fields
   bit [31:0] zone_step;
   bit [31:0] acq_mode;
+  int offset[2];
 
   // NCO state
   longint phase;
@@ -31,6 +32,8 @@ class ous_itp_model;
   function void reset();
     zone_step = '0;
     acq_mode = '0;
+    offset[0] = 0;
+    offset[1] = 0;
     phase = 0;
     step = longint'(OUS_STEP_RESET);
     carry = 0;
@@ -44,6 +47,13 @@ class ous_itp_model;
   function void capture(bit [31:0] stage[OUS_ZONE_WORDS]);
     zone_step = stage[OUS_ZW_STEP];
     acq_mode  = stage[OUS_ZW_ACQ_MODE];
+    for (int r = 0; r < 2; r++) begin
+      int lsb;
+      lsb = (r == 0) ? OUS_ZF_OFS0_LSB : OUS_ZF_OFS1_LSB;
+      offset[r] = int'(ous_sext(ous_field(stage[OUS_ZW_OFFSET], lsb, OUS_ZF_OFS_W), OUS_ZF_OFS_W));
+      if (offset[r] > OUS_OFS_MAX) offset[r] = OUS_OFS_MAX;
+      if (offset[r] < -OUS_OFS_MAX) offset[r] = -OUS_OFS_MAX;
+    end
     if (!acq_mode[OUS_ZF_BYPASS]) acq_unmodelled = 1;
   endfunction
 
@@ -68,6 +78,41 @@ class ous_itp_model;
     return int'(ous_sat(
         longint'(x0) + ((t * OUS_FAR_RECIP + (longint'(1) <<< 21)) >>> OUS_FAR_SHIFT), OUS_ITP_W
     ));
+  endfunction
+
+  // One reader's sample of an instant in lane `lane` with phase `mu`, read at
+  // the reader's clamped offset. Samples -3 to 11 are lanes 5 to 7 of the
+  // previous beat, the beat itself and lanes 0 to 3 of the next.
+  static function int offset_sample(ous_beat previous, ous_beat beat, ous_beat next, int lane, int mu,
+                                    int offset);
+    int whole;
+    int fraction;
+    int sum;
+    int mu_reader;
+    int p;
+    int x[15];
+    whole = offset >>> 6;
+    fraction = offset & 63;
+    sum = mu + fraction;
+    mu_reader = sum & 63;
+    p = lane + whole + (sum >> 6);
+    for (int n = -3; n < 12; n++) begin
+      if (n < 0) x[n+3] = previous.fse_y[OUS_LANES+n];
+      else if (n < OUS_LANES) x[n+3] = beat.fse_y[n];
+      else x[n+3] = next.fse_y[n-OUS_LANES];
+    end
+    return farrow(x[p+2], x[p+3], x[p+4], x[p+5], mu_reader);
+  endfunction
+
+  // Both banks of ous_2r on the slots of a beat already through process()
+  function void second_reader(ous_beat beat, ous_beat previous, ous_beat next, ous_beat second,
+                              ous_beat second_previous, ous_beat second_next);
+    for (int j = 0; j < int'(beat.slot_cnt); j++) begin
+      beat.slot_zr[0][j] = offset_sample(previous, beat, next, beat.slot_lane[j], beat.slot_mu[j],
+                                         offset[0]);
+      beat.slot_zr[1][j] = offset_sample(second_previous, second, second_next, beat.slot_lane[j],
+                                         beat.slot_mu[j], offset[1]);
+    end
   endfunction
 
   // Zone step clamped to the legal range, with a flag when it was out of range

@@ -8,6 +8,7 @@ package ous_model_pkg;
   `include "ous_fe_model.svh"
   `include "ous_fse_model.svh"
   `include "ous_itp_model.svh"
+  `include "ous_jeq_model.svh"
   `include "ous_tl_model.svh"
   `include "ous_sm_model.svh"
   `include "ous_dp_model.svh"

@@ -1225,6 +1225,108 @@ module tb_model_selftest;
     check(long_bad == 0, "detectors: a dropout longer than 255 beats stays flagged");
   endfunction
 
+  // Reader offsets: the example table of the specification, lane 7 with
+  // mu = 40, on a ramp x[n] = 16 n so the window start shows in the result
+  function void test_offsets();
+    ous_beat previous;
+    ous_beat beat;
+    ous_beat next;
+    int offsets[6];
+    int windows[6];
+    int mus[6];
+    int got;
+    int want;
+    previous = new();
+    beat = new();
+    next = new();
+    for (int i = 0; i < OUS_LANES; i++) begin
+      previous.fse_y[i] = 16 * (i - 8);
+      beat.fse_y[i] = 16 * i;
+      next.fse_y[i] = 16 * (i + 8);
+    end
+    offsets = '{0, 26, 128, 127, -1, -128};
+    windows = '{7, 8, 9, 9, 7, 5};
+    mus = '{40, 2, 40, 39, 39, 40};
+    foreach (offsets[n]) begin
+      got  = ous_itp_model::offset_sample(previous, beat, next, 7, 40, offsets[n]);
+      want = ous_itp_model::farrow(16 * (windows[n] - 1), 16 * windows[n], 16 * (windows[n] + 1),
+                                   16 * (windows[n] + 2), mus[n]);
+      check(got == want, $sformatf("offsets: o = %0d read %0d, table gives window at %0d, mu %0d (%0d)",
+                                   offsets[n], got, windows[n], mus[n], want));
+    end
+    got = ous_itp_model::offset_sample(previous, beat, next, 0, 0, -128);
+    check(got == 16 * -2, $sformatf("offsets: lane 0, mu 0, o = -128 reads x[-2] (%0d)", got));
+  endfunction
+
+  // Joint equalizer: unity and mean taps, the direction of m, zero history
+  // at a start beat and zero past the sector's end
+  function void test_joint();
+    ous_jeq_model unit;
+    ous_beat beats[5];
+    bit [31:0] words[32];
+    foreach (beats[b]) begin
+      beats[b] = new();
+      beats[b].sf = 4'b0;
+      beats[b].sf[OUS_SF_ACTIVE] = 1'b1;
+      beats[b].slot_cnt = 2;
+      for (int j = 0; j < 2; j++) begin
+        beats[b].slot_zr[0][j] = 10 * (2 * b + j) + 1;
+        beats[b].slot_zr[1][j] = -3 * (2 * b + j);
+      end
+    end
+    unit = new();
+    foreach (words[w]) words[w] = '0;
+
+    // w_0[0] = 256 gives z_0
+    words[OUS_ZW_JEQ_TAP0+2] = 32'd256;
+    unit.capture(words);
+    unit.process(beats[0], beats[1], beats[2], beats[3], beats[4]);
+    check(beats[2].slot_z[0] == 41 && beats[2].slot_z[1] == 51, "joint: unity tap gives z_0");
+
+    // w_0[0] = w_1[0] = 128 gives the rounded mean: (41 - 12 + 1) >> 1 = 15
+    words[OUS_ZW_JEQ_TAP0+2] = 32'd128 | (32'd128 << 16);
+    unit.capture(words);
+    unit.process(beats[0], beats[1], beats[2], beats[3], beats[4]);
+    check(beats[2].slot_z[0] == 15, $sformatf("joint: mean tap gives %0d, not 15", beats[2].slot_z[0]));
+
+    // m = -2 weighs the sample two bauds later, across the beat boundary
+    words[OUS_ZW_JEQ_TAP0+2] = '0;
+    words[OUS_ZW_JEQ_TAP0] = 32'd256;
+    unit.capture(words);
+    unit.process(beats[0], beats[1], beats[2], beats[3], beats[4]);
+    check(beats[2].slot_z[1] == 71, $sformatf("joint: m = -2 of baud 5 is z[7], got %0d",
+                                             beats[2].slot_z[1]));
+
+    // m = +2 weighs two bauds earlier; nothing before a start beat
+    words[OUS_ZW_JEQ_TAP0] = '0;
+    words[OUS_ZW_JEQ_TAP0+4] = 32'd256;
+    unit.capture(words);
+    beats[2].sf[OUS_SF_START] = 1'b1;
+    unit.process(beats[0], beats[1], beats[2], beats[3], beats[4]);
+    check(beats[2].slot_z[0] == 0 && beats[2].slot_z[1] == 0, "joint: no history at a start beat");
+    beats[2].sf[OUS_SF_START] = 1'b0;
+    unit.process(beats[0], beats[1], beats[2], beats[3], beats[4]);
+    check(beats[2].slot_z[0] == 21, $sformatf("joint: m = +2 of baud 4 is z[2], got %0d",
+                                             beats[2].slot_z[0]));
+
+    // Nothing past the last active beat
+    words[OUS_ZW_JEQ_TAP0+4] = '0;
+    words[OUS_ZW_JEQ_TAP0] = 32'd256;
+    unit.capture(words);
+    beats[3].sf[OUS_SF_ACTIVE] = 1'b0;
+    unit.process(beats[0], beats[1], beats[2], beats[3], beats[4]);
+    check(beats[2].slot_z[0] == 0 && beats[2].slot_z[1] == 0, "joint: nothing past the sector's end");
+
+    // Output saturates to 10 bits
+    words[OUS_ZW_JEQ_TAP0] = '0;
+    words[OUS_ZW_JEQ_TAP0+2] = 32'd511 | (32'd511 << 16);
+    unit.capture(words);
+    beats[2].slot_zr[0][0] = 511;
+    beats[2].slot_zr[1][0] = 511;
+    unit.process(beats[0], beats[1], beats[2], beats[3], beats[4]);
+    check(beats[2].slot_z[0] == 511, "joint: output saturates at 511");
+  endfunction
+
   initial begin
     model  = new();
     passed = 0;
@@ -1253,6 +1355,8 @@ module tb_model_selftest;
     test_sync_wrap();
     test_gain_load_gap();
     test_detectors_across_start();
+    test_offsets();
+    test_joint();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");
     $finish;

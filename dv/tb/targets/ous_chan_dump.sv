@@ -41,6 +41,7 @@ module ous_chan_dump;
       while (beat <= last) begin
         adc = ch.next_beat();
         $fdisplay(fd, "adc %0d %012h", beat - first, adc);
+        if (s.readers > 1) $fdisplay(fd, "adc1 %0d %012h", beat - first, ch.second_beat());
         beat++;
       end
       $fdisplay(fd, "done");

@@ -19,8 +19,13 @@ class ous_tgt_sector;
   int lead;
   int delay_micro;
   bit [31:0] zone[32];
+  int readers;
+  int offset[2];
+  int gain_milli[2];
+  int asperity_reader;
 
-  // One sector line and two zone lines, or null at the end of the file
+  // One sector line, two zone lines and the reader line, or null at the end
+  // of the file
   static function ous_tgt_sector read(int fd);
     ous_tgt_sector s;
     string line;
@@ -104,6 +109,21 @@ class ous_tgt_sector;
           s.zone[31]
       );
       if (tag != "zone" || fields != 17) $fatal(1, "bad zone line: %s", line);
+      line = "";
+      void'($fgets(line, fd));
+      fields = $sscanf(
+          line,
+          "%s %d %d %d %d %d %d",
+          tag,
+          s.readers,
+          s.offset[0],
+          s.offset[1],
+          s.gain_milli[0],
+          s.gain_milli[1],
+          s.asperity_reader
+      );
+      if (tag != "readers" || fields != 7 || s.readers < 1 || s.readers > 2)
+        $fatal(1, "bad reader line: %s", line);
       return s;
     end
     return null;
@@ -132,6 +152,12 @@ class ous_tgt_sector;
     ch.peak_lsb = real'(peak_centi) / 100.0;
     ch.asperity_count = asperity_count;
     ch.dropout_count = dropout_count;
+    ch.readers = readers;
+    for (int r = 0; r < 2; r++) begin
+      ch.reader_offset[r] = real'(offset[r]) / 64.0;
+      ch.reader_gain[r] = real'(gain_milli[r]) / 1000.0;
+    end
+    ch.asperity_reader = asperity_reader;
     ch.prepare();
   endfunction
 
@@ -152,6 +178,11 @@ class ous_tgt_sector;
     $fdisplay(fd, "param spb %.12f", ch.samples_per_bit());
     $fdisplay(fd, "param noise_rms %.6f", ch.noise_rms());
     $fdisplay(fd, "param idle_level %0d", ch.idle_level());
+    $fdisplay(fd, "param readers %0d", readers);
+    $fdisplay(fd, "param offset0 %0d", offset[0]);
+    $fdisplay(fd, "param offset1 %0d", offset[1]);
+    $fdisplay(fd, "param gain0_milli %0d", gain_milli[0]);
+    $fdisplay(fd, "param gain1_milli %0d", gain_milli[1]);
     for (int w = 0; w < 32; w++) $fdisplay(fd, "zone %0d %08h", w, zone[w]);
     for (k = 0; k < ch.num_bits(); k++)
     $fdisplay(fd, "bit %0d %0d %.10f", k, ch.get_bit(k), ch.get_instant(k));

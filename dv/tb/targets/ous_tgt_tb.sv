@@ -1,4 +1,5 @@
-// Target bench: seeded channel sectors through ous_1r, dumped for the model
+// Target bench: seeded channel sectors through ous_1r, or ous_2r with
+// OUS_TB_2R defined, dumped for the model
 
 module ous_tgt_tb;
 
@@ -19,6 +20,7 @@ module ous_tgt_tb;
   logic clk;
   logic rst_n;
   logic [47:0] adc_data;
+  logic [47:0] adc1_data;
   logic rd_gate;
   logic [3:0] zone_sel;
   logic apb_psel;
@@ -39,10 +41,18 @@ module ous_tgt_tb;
   logic axis_tlast;
   logic irq;
 
+`ifdef OUS_TB_2R
+  ous_2r dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc0_data(adc_data),
+      .adc1_data(adc1_data),
+`else
   ous_1r dut (
       .clk(clk),
       .rst_n(rst_n),
       .adc_data(adc_data),
+`endif
       .rd_gate(rd_gate),
       .zone_sel(zone_sel),
       .apb_psel(apb_psel),
@@ -76,13 +86,20 @@ module ous_tgt_tb;
   longint gate_stop;
   longint record_start;
   logic [47:0] adc_now;
+  logic [47:0] adc1_now;
   logic [47:0] beat_log[longint];
+  logic [47:0] beat1_log[longint];
 
   always @(posedge clk) begin
     adc_now = channel.next_beat();
+    adc1_now = channel.second_beat();
     adc_data <= adc_now;
+    adc1_data <= adc1_now;
     rd_gate  <= (adc_count >= gate_start) && (adc_count < gate_stop);
-    if (adc_count >= record_start && adc_count <= gate_stop) beat_log[adc_count] = adc_now;
+    if (adc_count >= record_start && adc_count <= gate_stop) begin
+      beat_log[adc_count]  = adc_now;
+      beat1_log[adc_count] = adc1_now;
+    end
     adc_count = adc_count + 1;
   end
 
@@ -228,6 +245,7 @@ module ous_tgt_tb;
     rd_gate = 1'b0;
     zone_sel = 4'h0;
     adc_data = '0;
+    adc1_data = '0;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_pwrite = 1'b0;
@@ -258,6 +276,7 @@ module ous_tgt_tb;
       // Bit 0 is placed so that its ideal instant falls on an NCO instant,
       // standing in for the zero-phase start of acquisition
       beat_log.delete();
+      beat1_log.delete();
       stream_log.delete();
       gate_beat = adc_count + HISTORY_BEATS + 2;
       step = real'(s.zone[OUS_ZW_STEP][23:0]) / 4194304.0;
@@ -286,7 +305,10 @@ module ous_tgt_tb;
       if (fd == 0) $fatal(1, "cannot write into %s", out_dir);
       s.dump_channel(fd, channel, gate_beat);
       $fdisplay(fd, "param probe_found %0d", probe_found);
-      foreach (beat_log[b]) $fdisplay(fd, "adc %0d %012h", b - gate_beat, beat_log[b]);
+      foreach (beat_log[b]) begin
+        $fdisplay(fd, "adc %0d %012h", b - gate_beat, beat_log[b]);
+        if (s.readers > 1) $fdisplay(fd, "adc1 %0d %012h", b - gate_beat, beat1_log[b]);
+      end
       foreach (stream_log[i])
       $fdisplay(
           fd,

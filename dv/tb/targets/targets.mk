@@ -11,17 +11,24 @@ TGT_PPM_PER_POINT ?= 4
 TGT_WL_SECTORS ?= 18
 
 TGT_BENCH := dv/tb/targets/targets.f
+TGT_BENCH_2R := dv/tb/targets/targets_2r.f
 TGT_CHANNEL := dv/tb/targets/chan.f
 
-.PHONY: targets targets-full targets-model targets-selftest targets-replay study-ppm study-wordlength
+# ous_2r: the same seeded sectors with a second reader. The reduced set is
+# smaller than ous_1r's to keep CI short.
+TGT2_SECTORS ?= 12
+TGT2_FULL_SECTORS ?= 2000
 
-# $(call tgt_bench,RUNDIR): run the target bench on RUNDIR/sectors*.txt,
+.PHONY: targets targets-full targets-model targets-selftest targets-replay study-ppm study-wordlength \
+	targets-2r targets-2r-full targets-2r-model study-ppm-2r
+
+# $(call tgt_bench,RUNDIR[,FILES]): run the target bench on RUNDIR/sectors*.txt,
 # one simulator per list file, all in parallel
 define tgt_bench
 	@set -e; pids=""; \
 	for list in $(1)/sectors*.txt; do \
 	  part=$$(basename $$list .txt); \
-	  ( $(call sim_run,$(TGT_BENCH),ous_tgt_tb,$(TGT_SEED),+sectors=$$list +out=$(1)/dump) > $(1)/$$part.log 2>&1 \
+	  ( $(call sim_run,$(if $(2),$(2),$(TGT_BENCH)),ous_tgt_tb,$(TGT_SEED),+sectors=$$list +out=$(1)/dump) > $(1)/$$part.log 2>&1 \
 	    || { echo "bench failed on $$list"; tail -20 $(1)/$$part.log; exit 1; } ) & pids="$$pids $$!"; \
 	done; \
 	status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
@@ -45,6 +52,35 @@ targets-full:
 	  --designs $(TGT_DIR)/full/designs.json --expect $(TGT_FULL_SECTORS) --jobs $(TGT_JOBS) --compare \
 	  --summary $(TGT_DIR)/full/summary.json | tee $(TGT_DIR)/full/report.txt
 
+targets-2r:
+	@rm -rf $(TGT_DIR)/reduced_2r && mkdir -p $(TGT_DIR)/reduced_2r/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --readers 2 --count $(TGT2_SECTORS) --seed $(TGT_SEED) \
+	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/reduced_2r/sectors.txt --designs $(TGT_DIR)/reduced_2r/designs.json
+	$(call tgt_bench,$(TGT_DIR)/reduced_2r,$(TGT_BENCH_2R))
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/reduced_2r/dump \
+	  --designs $(TGT_DIR)/reduced_2r/designs.json --expect $(TGT2_SECTORS) --jobs $(TGT_JOBS) \
+	  --compare --summary $(TGT_DIR)/reduced_2r/summary.json | tee $(TGT_DIR)/reduced_2r/report.txt
+
+targets-2r-full:
+	@rm -rf $(TGT_DIR)/full_2r && mkdir -p $(TGT_DIR)/full_2r/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --readers 2 --count $(TGT2_FULL_SECTORS) --seed $(TGT_SEED) \
+	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/full_2r/sectors.txt --designs $(TGT_DIR)/full_2r/designs.json
+	$(call tgt_bench,$(TGT_DIR)/full_2r,$(TGT_BENCH_2R))
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/full_2r/dump \
+	  --designs $(TGT_DIR)/full_2r/designs.json --expect $(TGT2_FULL_SECTORS) --jobs $(TGT_JOBS) --compare \
+	  --summary $(TGT_DIR)/full_2r/summary.json | tee $(TGT_DIR)/full_2r/report.txt
+
+# The reduced two-reader set through the bit-true Python datapath
+targets-2r-model:
+	@rm -rf $(TGT_MODEL_DIR)/targets_2r && mkdir -p $(TGT_MODEL_DIR)/targets_2r/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --readers 2 --count $(TGT2_SECTORS) --seed $(TGT_SEED) \
+	  --list $(TGT_MODEL_DIR)/targets_2r/sectors.txt --designs $(TGT_MODEL_DIR)/targets_2r/designs.json
+	@$(call sim_run,$(TGT_CHANNEL),ous_chan_dump,$(TGT_SEED),+sectors=$(TGT_MODEL_DIR)/targets_2r/sectors.txt +out=$(TGT_MODEL_DIR)/targets_2r/dump) \
+	  > $(TGT_MODEL_DIR)/targets_2r/sim.log 2>&1 || { tail -20 $(TGT_MODEL_DIR)/targets_2r/sim.log; exit 1; }
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_MODEL_DIR)/targets_2r/dump --source model \
+	  --designs $(TGT_MODEL_DIR)/targets_2r/designs.json --expect $(TGT2_SECTORS) --jobs $(TGT_JOBS) \
+	  --summary $(TGT_MODEL_DIR)/targets_2r/summary.json | tee $(TGT_MODEL_DIR)/targets_2r/report.txt
+
 # The reduced set through the bit-true Python datapath instead of the RTL
 targets-model:
 	@rm -rf $(TGT_MODEL_DIR)/targets && mkdir -p $(TGT_MODEL_DIR)/targets/dump
@@ -67,6 +103,15 @@ study-ppm:
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_study.py ppm $(TGT_DIR)/ppm/dump --source model \
 	  --designs $(TGT_DIR)/ppm/designs.json --jobs $(TGT_JOBS) \
 	  --summary $(TGT_DIR)/ppm/summary_model.json | tee $(TGT_DIR)/ppm/report_model.txt
+
+study-ppm-2r:
+	@rm -rf $(TGT_DIR)/ppm_2r && mkdir -p $(TGT_DIR)/ppm_2r/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py ppm --readers 2 --count $(TGT_PPM_PER_POINT) --seed $(TGT_SEED) \
+	  --chunks $(TGT_JOBS) --list $(TGT_DIR)/ppm_2r/sectors.txt --designs $(TGT_DIR)/ppm_2r/designs.json
+	$(call tgt_bench,$(TGT_DIR)/ppm_2r,$(TGT_BENCH_2R))
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_study.py ppm $(TGT_DIR)/ppm_2r/dump \
+	  --designs $(TGT_DIR)/ppm_2r/designs.json --jobs $(TGT_JOBS) \
+	  --summary $(TGT_DIR)/ppm_2r/summary.json | tee $(TGT_DIR)/ppm_2r/report.txt
 
 study-wordlength:
 	@rm -rf $(TGT_MODEL_DIR)/wordlength && mkdir -p $(TGT_MODEL_DIR)/wordlength/dump

@@ -1,0 +1,14 @@
++define+OUS_TB_2R
++incdir+rtl/include
++incdir+dv/tb/model
++incdir+dv/tb
+-f rtl/ous_2r.f
+-f dv/sva/ous_sva.f
+dv/tb/model/ous_model_pkg.sv
+dv/tb/ous_sys_if.sv
+dv/tb/ous_adc_if.sv
+dv/tb/ous_gate_if.sv
+dv/tb/ous_apb_if.sv
+dv/tb/ous_axis_if.sv
+dv/tb/ous_tb_pkg.sv
+dv/tb/ous_tb_top.sv
