@@ -8,15 +8,26 @@ reason.
 Features not built
 ------------------
 
+Every feature is built. Two of ``ous_2r`` are modelled but not verified.
+
 ================================== ============================================
 item                               reason and state
 ================================== ============================================
-ous_2r (second reader, joint       Not built. Its ports and zone fields are
-equalizer, reader offsets)         specified, and ous_itp already builds two
-                                   interpolator banks, but the offsets are not
-                                   applied. ous_acq combines two readers when
-                                   READERS is 2, but no committed test runs
-                                   that path.
+acquisition on ous_2r              The SV model and the Python datapath follow
+                                   the datapath specification's rules for two
+                                   readers (each reader demodulated at its own
+                                   offset, the phasors combined through the
+                                   joint taps, the hand-off a beat later), but
+                                   no test or CI target runs them against the
+                                   RTL. The ous_2r tests and ``targets-2r``
+                                   keep their zones in acquisition bypass.
+                                   ``make targets-2r TGT2_BYPASS=0`` runs the
+                                   set in acquisition mode.
+sign-sign LMS on ous_2r            The same. Both equalizers adapt from the
+                                   joint output's error, each with its own
+                                   regressor lane, 35 beats later. No ous_2r
+                                   test sets LMS_EN, and ``make targets-2r
+                                   TGT2_LMS=3`` runs the set with LMS on.
 ================================== ============================================
 
 Missed targets
@@ -25,8 +36,8 @@ Missed targets
 Every requirement target is missed at 16 dB input SNR with acquisition in
 front. The best figure below is from ``make targets-full`` (2,000
 sectors) unless it names another target, and the results page has the
-rest. The block and its Python copy agree bit for bit in every sector, so
-none of these is a datapath fault.
+rest. The block and its Python copy agree bit for bit in every sector of
+``ous_1r``, so none of these is a datapath fault.
 
 ============================ =============================== ==============================================
 target                       best figure                     reason
@@ -54,6 +65,42 @@ sync fractional phase within 612 of 2,000 sectors, median    The timing error at
 1/32 T                       0.051 T
 ============================ =============================== ==============================================
 
+``ous_2r`` misses the tracking, output SNR and sync targets in acquisition
+bypass too, in fewer sectors (``make targets-2r``, results page). Its loop
+runs on the one-reader gains with a delay of 12 beats instead of 9, which
+the harness has not retuned, and its acquisition targets are not measured.
+
+Failing checks
+--------------
+
+================================== ============================================
+check                              reason
+================================== ============================================
+``make lint``, Verilator on        ``rtl/ous_core.v`` leaves bit 1 of
+ous_2r                             ``fse_end`` unused (UNUSEDSIGNAL), so
+                                   ``make lint`` stops there. ``make
+                                   lint-slang`` and ``make elab`` pass on both
+                                   tops.
+``make targets-2r``, bit-exact     10 of 12 sectors differ from the Python
+comparison                         datapath in bauds 0 and 1 only. With a
+                                   reader offset, the first instants of a
+                                   sector read lanes 5 to 7 of the beat before
+                                   the start beat, which the datapath
+                                   specification defines as that beat's
+                                   equalizer output. The block gives exactly
+                                   what it would with those lanes at 0. The
+                                   bench shows this because the preamble is
+                                   present from baud 0. ``ous_1r`` reads only
+                                   lane 7 there, which a start at phase 0
+                                   leaves unused.
+``make test-model``, CORDIC angle  One of 2,000 random vectors, (4828, -3),
+check                              gives an angle 9.5 units of 2^-16 turn from
+                                   the true one, against a bound of 8 in the
+                                   check. The model follows the datapath
+                                   specification's 12 iterations exactly, so
+                                   the bound, not the model, is in question.
+================================== ============================================
+
 Checks not run
 --------------
 
@@ -73,6 +120,11 @@ formal proofs beyond the packer    Not written. The packer's size and drain
                                    order is proved for every depth.
 Murphi models of the protocol      Not written. The block's main job is not a
                                    coherence or link protocol.
+ous_2r under Verilator             The ous_2r testbench passes Verilator's lint
+                                   but is not built or run there, so
+                                   ``test-top-vlt`` and ``coverage`` measure
+                                   ous_1r only, and the joint equalizer and
+                                   the second bank have no coverage figure.
 ================================== ============================================
 
 Weaknesses
@@ -129,3 +181,12 @@ Weaknesses
   sector and relies on the capture lock of ``ous_ctl`` to keep them
   steady. A bench that drives the unit alone must hold them over that
   span.
+- With the harness's acquisition window of 112 bauds and its deadline at
+  baud 120, the hand-off of two readers, a beat after the window, falls
+  past the deadline at OSR 1.25 in the Python model (sector 6 of ``make
+  targets-selftest``). An ous_2r run in acquisition mode needs a shorter
+  window at that rate.
+- The ous_2r target harness writes the channel's reader offsets into the
+  zone exactly and designs the joint taps from the known reader amplitudes.
+  Nothing in the block estimates them, so the figures assume software
+  that knows both.

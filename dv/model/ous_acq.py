@@ -1,4 +1,4 @@
-"""Bit-true copy of the acquisition formats, one reader."""
+"""Bit-true copy of the acquisition formats, for one reader or two."""
 
 import math
 
@@ -8,6 +8,8 @@ STEP_ONE = 1 << 22
 BEAT = 8 * STEP_ONE
 BLOCKS = 64
 MIN_BEATS = 8
+OFFSET_MAX = 128
+JEQ_TAPS = 5
 CORDIC_ANGLES = (8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5)
 CORDIC_INPUT_W = 18
 CORDIC_W = 20
@@ -57,14 +59,22 @@ def cordic(x, y):
     return wrap(z, 16), x, shift
 
 
+def joint_response(taps):
+    """H = (w[0] - w[-2] - w[2]) + j (w[-1] - w[1]) of one reader's joint taps, m = -2 .. 2."""
+    w = [int(t) for t in taps]
+    return w[2] - w[0] - w[4], w[1] - w[3]
+
+
 class Acquisition:
     """Decision of one sector from the equalizer output and the NCO's start phase.
 
     `equalized[x + first]` is sample x of the sector (x = 0 is lane 0 of the
-    start beat). `hold` lists the beats of the sector that have hold.
+    start beat). `hold` lists the beats of the sector that have hold. With
+    two readers each is demodulated at its own offset and the block phasors
+    are combined through the joint taps' response at the preamble frequency.
     """
 
-    def __init__(self, fields, step_min, step_max):
+    def __init__(self, fields, step_min, step_max, readers=1):
         self.step_zone = min(max(fields["step"], step_min), step_max)
         self.step_min = step_min
         self.step_max = step_max
@@ -76,12 +86,23 @@ class Acquisition:
         self.deadline = fields["deadline"]
         self.min_magnitude = fields["min_magnitude"]
         self.reference = fields["reference"]
+        self.readers = readers
+        self.shifts = (0, 0)
+        self.responses = None
+        if readers > 1:
+            offsets = [min(max(int(o), -OFFSET_MAX), OFFSET_MAX) for o in fields["offsets"]]
+            self.shifts = tuple((o * self.rstep) >> 6 for o in offsets)
+            self.responses = [joint_response(fields["jeq"][r]) for r in range(2)]
 
-    def blocks(self, equalized, first, count):
-        """Block sums and the last sample of each block, over `count` samples."""
+    def blocks(self, equalized, first, count, shift=0):
+        """Block sums and the last sample of each block, over `count` samples.
+
+        The demodulator angle is taken `shift` (2^-24 baud) behind the
+        position, the block membership at the position itself.
+        """
         x = np.arange(count, dtype=np.int64)
         position = x * self.rstep
-        angle = (position >> 18) & 255
+        angle = ((position - shift) >> 18) & 255
         quarter = angle >> 6
         step = angle & 63
         near = np.array(COSINE, dtype=np.int64)[step]
@@ -102,14 +123,23 @@ class Acquisition:
                          int(members[0]), int(members[-1])))
         return sums
 
-    def decide(self, equalized, first, count, start_phase=0, hold_beats=()):
+    def decide(self, equalized, first, count, start_phase=0, hold_beats=(), second=None):
         lb, lag = self.lb, self.lag
         pairs_needed = max((self.window >> lb) - lag, 1)
-        sums = self.blocks(equalized, first, count)
+        sums = self.blocks(equalized, first, count, self.shifts[0])
+        if self.readers > 1:
+            other = self.blocks(second, first, count, self.shifts[1])
         phasors = []
         valid = []
-        for si, sq, low, high in sums:
-            phasors.append((sat(si >> (lb + 4), 16), sat(sq >> (lb + 4), 16)))
+        for index, (si, sq, low, high) in enumerate(sums):
+            if self.readers > 1:
+                (h0_re, h0_im), (h1_re, h1_im) = self.responses
+                si1, sq1 = other[index][0], other[index][1]
+                real = h0_re * si - h0_im * sq + h1_re * si1 - h1_im * sq1
+                imag = h0_re * sq + h0_im * si + h1_re * sq1 + h1_im * si1
+                phasors.append((sat(real >> (lb + 12), 16), sat(imag >> (lb + 12), 16)))
+            else:
+                phasors.append((sat(si >> (lb + 4), 16), sat(sq >> (lb + 4), 16)))
             valid.append(not any(low // 8 <= beat <= high // 8 for beat in hold_beats))
 
         # Lag products up to the block that completes the pairs
@@ -154,14 +184,16 @@ class Acquisition:
         us16 = (product >> 30) & 0xFFFF
         us8 = product >> 38
 
-        # Beats in order, against the nominal baud count
+        # Beats in order, against the nominal baud count. The combination of
+        # two readers takes a stage, so their hand-off comes a beat later.
+        earliest = None if window_beat is None else window_beat + (1 if self.readers > 1 else 0)
         p0, b0 = 0, 0
         beat = 0
         while True:
             n0 = sum(1 for j in range(8) if p0 + j * self.step_zone < BEAT)
             b0_next = min(b0 + n0, 1 << 16)
             p0_next = p0 + n0 * self.step_zone - BEAT
-            qualifies = (beat >= MIN_BEATS and window_beat is not None and beat >= window_beat and beat not in hold_beats
+            qualifies = (beat >= MIN_BEATS and earliest is not None and beat >= earliest and beat not in hold_beats
                          and b0_next <= self.deadline)
             if qualifies:
                 outcome = "handoff" if magnitude >= self.min_magnitude else "magnitude"
@@ -172,7 +204,7 @@ class Acquisition:
             if outcome:
                 result["outcome"] = outcome
                 result["beat"] = beat
-                if window_beat is not None and beat >= window_beat:
+                if earliest is not None and beat >= earliest:
                     behind = sum(1 for i in range(1, 5) if p0_next + start_phase >= i * self.step_zone)
                     first_baud = b0_next - behind
                     distance = us8 + 256 * first_baud - centre

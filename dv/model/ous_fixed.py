@@ -72,6 +72,7 @@ LMS_EN = 1 << 8
 LMS_ACC_W = 16
 LMS_FRAC_W = 6
 LMS_DELAY = 32
+LMS_DELAY_2R = LMS_DELAY + 3
 
 
 class Equalizer:
@@ -121,9 +122,15 @@ class Equalizer:
                 self.out[n] = int(sat(round_shift(total, 8), 10))
             self.done += 1
 
-    def update(self, beat, lane, mu_code, z, d):
-        """Queue the update from slot 0 of NCO beat `beat`."""
-        self.pending[beat + LMS_DELAY] = (8 * beat + lane - self.origin, mu_code, 1 if z - d >= 0 else -1)
+    def update(self, beat, lane, mu_code, z, d, delay=LMS_DELAY, invert=False):
+        """Queue the update from slot 0 of NCO beat `beat`.
+
+        With two readers `lane` is the reader's own window lane (-2 .. 9),
+        the joint output's error arrives `delay` = 35 beats ahead, and a
+        reader whose centre joint tap is negative adapts on the inverted sign.
+        """
+        error_sign = 1 if z - d >= 0 else -1
+        self.pending[beat + delay] = (8 * beat + lane - self.origin, mu_code, -error_sign if invert else error_sign)
 
     def _apply(self, n, mu_code, error_sign):
         v = self.front
@@ -138,147 +145,211 @@ class Equalizer:
         self.updates += 1
 
 
-class FixedLoop:
-    """One sector through acquisition, NCO, Farrow, slicer, detector and loop filter.
+def offset_window(equalized, base, mu_code, offset):
+    """Window and mu of one reader's bank: base is the sample of the instant's
+    lane, the offset in 1/64 sample is clamped to +-2 samples, and its
+    fraction carries into the next sample."""
+    offset = min(max(int(offset), -oc.OFFSET_MAX), oc.OFFSET_MAX)
+    whole = offset >> 6
+    total = mu_code + (offset & 63)
+    p = base + whole + (total >> 6)
+    return equalized[p - 1: p + 3], total & 63
 
-    This covers one reader with the front-end loops off, unit gain and no
-    hold, as the target bench programs it.
+
+def reader_lane(lane, mu_code, offset):
+    """Lane of a reader's window, L = i + I + c (-2 .. 9), for its regressor."""
+    offset = min(max(int(offset), -oc.OFFSET_MAX), oc.OFFSET_MAX)
+    return lane + (offset >> 6) + ((mu_code + (offset & 63)) >> 6)
+
+
+def joint_output(history, taps, k):
+    """y_k from the two readers' samples of the sector, zero outside it."""
+    acc = 0
+    for reader in range(2):
+        for i in range(oc.JEQ_TAPS):
+            j = k - (i - oc.JEQ_TAPS // 2)
+            if 0 <= j < len(history[reader]):
+                acc += int(taps[reader][i]) * history[reader][j]
+    return int(sat((acc + 128) >> 8, 10))
+
+
+class FixedLoop:
+    """One sector through acquisition, NCO, Farrow, joint equalizer (two
+    readers), slicer, detector and loop filter.
+
+    This covers the front-end loops off, unit gain and no hold, as the target
+    bench programs it. With two readers the NCO runs ahead of the slicer by
+    the joint equalizer's two bauds of look-ahead, which the loop delay of 12
+    beats allows.
     """
 
-    def __init__(self, sector, widths=None, start_phase=0):
+    def __init__(self, sector, widths=None, start_phase=0, readers=None):
         self.widths = dict(DEFAULT_WIDTHS)
         if widths:
             self.widths.update(widths)
         self.sector = sector
         self.fields = sector["fields"]
         self.start_phase = start_phase
+        self.readers = sector.get("readers", 1) if readers is None else readers
+        self.acquisition = None
 
     def run(self, equalized=None, first_beat=0, last_beat=None, ideal_times=None):
         w = self.widths
-        fields = self.fields
         sector = self.sector
+        fields = self.fields
         frac = w["frac"]
         one = 1 << frac
         eight = 8 * one
         guard = one >> 6
         step_min = (oc.STEP_MIN * one) >> oc.FRAC_W
         step_max = (oc.STEP_MAX * one) >> oc.FRAC_W
+        two = self.readers > 1
         origin = 8 * sector["adc_first"]
         fse_ctrl = int(sector.get("zone", [0] * 32)[12])
-        adapt = None
+        adapt = []
         if equalized is None and fse_ctrl & LMS_EN:
-            adapt = Equalizer(front_end(sector["samples"], w), fields["taps"], fse_ctrl, origin, w)
-            adapt.start(first_beat)
-            equalized = adapt.out
-        elif equalized is None:
-            equalized = equalizer(front_end(sector["samples"], w), fields["taps"], w)
+            for key in ("samples", "samples1")[:2 if two else 1]:
+                adapt.append(Equalizer(front_end(sector[key], w), fields["taps"], fse_ctrl, origin, w))
+                adapt[-1].start(first_beat)
+            streams = [unit.out for unit in adapt]
+        else:
+            if equalized is None:
+                equalized = equalizer(front_end(sector["samples"], w), fields["taps"], w)
+            streams = [equalized]
+            if two:
+                streams.append(equalizer(front_end(sector["samples1"], w), fields["taps"], w))
+        equalized = streams[0]
+        end_beat = sector["adc_first"] + len(sector["samples"]) // 8 - 1
         if last_beat is None:
-            last_beat = sector["adc_first"] + len(sector["samples"]) // 8 - 2
+            last_beat = end_beat - 1
         step_zone = (min(max(fields["step"], oc.STEP_MIN), oc.STEP_MAX) * one) >> oc.FRAC_W
         if w["itp"] != 10:
             raise ValueError("the loop model runs at the 10-bit interpolator output only")
         g0, g1, g2 = (int(v) for v in fields["target"])
         ted_shift = w["ted_shift"]
+        delay = oc.LOOP_DELAY_2R if two else oc.LOOP_DELAY
+        ahead = 2 if two else 0
+        offsets = fields.get("offsets", [0, 0])
+        centre_negative = [int(fields["jeq"][r][2]) < 0 for r in range(2)] if two else [False]
 
         # Acquisition is feed-forward, so its decision is known ahead of the NCO
         self.acquisition = None
         decision_beat = None
         if not fields["bypass"]:
-            unit = oa.Acquisition(fields, oc.STEP_MIN, oc.STEP_MAX)
+            unit = oa.Acquisition(fields, oc.STEP_MIN, oc.STEP_MAX, self.readers)
             start22 = (self.start_phase << oc.FRAC_W) >> frac
-            self.acquisition = unit.decide(equalized, -origin, len(equalized) + origin, start22)
+            self.acquisition = unit.decide(equalized, -origin, len(equalized) + origin, start22,
+                                           second=streams[1] if two else None)
             decision_beat = self.acquisition["beat"]
         handoff = self.acquisition is not None and self.acquisition["outcome"] == "handoff"
 
-        phase = self.start_phase
-        carry = 0
-        step = step_zone
-        baud = 0
-        epoch = 0
-        prev_epoch = 0
-        tracking = False
+        nco = {"phase": self.start_phase, "carry": 0, "step": step_zone, "baud": 0, "epoch": 0, "tracking": False,
+               "next": first_beat}
         pending = {}
+        beats = {}
+        beat_steps = {}
+        history = [[], []]
+
+        def advance():
+            """Instants of the next NCO beat, then its phase update."""
+            beat = nco["next"]
+            use = step_zone if beat == first_beat else nco["step"]
+            instants = []
+            while len(instants) < 8 and nco["phase"] + len(instants) * use < eight:
+                instants.append(nco["phase"] + len(instants) * use)
+            if self.acquisition is None:
+                nco["tracking"] = nco["tracking"] or nco["baud"] >= fields["handoff"]
+            else:
+                nco["tracking"] = decision_beat is not None and beat > decision_beat
+            first_baud = nco["baud"]
+            for unit in adapt:
+                unit.ready(beat + 1)
+            slots = []
+            for c in instants if beat < end_beat else []:
+                lane = c >> frac
+                mu_code = (c >> (frac - w["mu"])) & ((1 << w["mu"]) - 1)
+                base = 8 * beat + lane - origin
+                if two:
+                    z = []
+                    place = []
+                    for reader in range(2):
+                        window, mu_reader = offset_window(streams[reader], base, mu_code, offsets[reader])
+                        z.append(farrow(window, mu_reader, w))
+                        history[reader].append(z[-1])
+                        place.append((reader_lane(lane, mu_code, offsets[reader]), mu_reader))
+                else:
+                    z = [farrow(streams[0][base - 1: base + 3], mu_code, w)]
+                    place = [(lane, mu_code)]
+                slots.append((c, place, z, nco["baud"]))
+                nco["baud"] += 1
+            beats[beat] = (slots, nco["tracking"], first_baud, nco["epoch"])
+
+            adjust, delta = pending.pop(beat, (0, 0))
+            if handoff and beat == decision_beat:
+                adjust = int(sat(rescale(self.acquisition["jump"], frac), frac + 4))
+            value = instants[-1] + use - eight + adjust + (0 if beat == first_beat else nco["carry"])
+            nco["phase"] = min(max(value, 0), eight - use - guard)
+            nco["carry"] = int(sat(value - nco["phase"], frac + 4))
+            nco["step"] = min(max(use + delta, step_min), step_max)
+            if handoff and beat == decision_beat:
+                nco["step"] = rescale(self.acquisition["step"], frac)
+                nco["epoch"] += 1
+            beat_steps[beat] = nco["step"]
+            nco["next"] = beat + 1
+
         prev_a = [-1, -1]
         prev_z = None
         prev_d = None
-
+        prev_epoch = 0
         times = []
         stamps = []
         baud_beats = []
         tracks = []
-        beat_steps = {}
         epochs = []
         samples = []
         decisions = []
         stream = []
         for beat in range(first_beat, last_beat):
-            use = step_zone if beat == first_beat else step
-            count = 0
-            instants = []
-            while count < 8 and phase + count * use < eight:
-                instants.append(phase + count * use)
-                count += 1
-            if self.acquisition is None:
-                tracking = tracking or baud >= fields["handoff"]
-            else:
-                tracking = decision_beat is not None and beat > decision_beat
-            beat_tracking = tracking
-            first_baud = baud
+            while nco["next"] <= beat + ahead:
+                advance()
+            slots, beat_tracking, first_baud, epoch = beats.pop(beat)
             total = 0
-            if adapt is not None:
-                adapt.ready(beat + 1)
-            for slot, c in enumerate(instants):
-                lane = c >> frac
-                mu_code = (c >> (frac - w["mu"])) & ((1 << w["mu"]) - 1)
-                base = 8 * beat + lane - origin
-                z = farrow(equalized[base - 1: base + 3], mu_code, w)
+            for slot, (c, place, z, k) in enumerate(slots):
+                y = joint_output(history, fields["jeq"], k) if two else z[0]
                 th = g1 * prev_a[0] + g2 * prev_a[1]
-                a = 1 if z - th >= 0 else -1
+                a = 1 if y - th >= 0 else -1
                 d = g0 * a + g1 * prev_a[0] + g2 * prev_a[1]
                 if prev_z is not None and prev_epoch == epoch:
-                    total += z * prev_d - prev_z * d
-                prev_z, prev_d, prev_epoch = z, d, epoch
+                    total += y * prev_d - prev_z * d
+                prev_z, prev_d, prev_epoch = y, d, epoch
                 prev_a = [a, prev_a[0]]
-                if adapt is not None and slot == 0 and beat_tracking and first_baud >= fields["gear1"]:
-                    adapt.update(beat, lane, mu_code, z, d)
+                if adapt and slot == 0 and beat_tracking and first_baud >= fields["gear1"]:
+                    for reader, unit in enumerate(adapt):
+                        unit.update(beat, place[reader][0], place[reader][1], y, d, LMS_DELAY_2R if two else LMS_DELAY,
+                                    centre_negative[reader])
                 times.append(8 * beat + c / one)
                 stamps.append(512 * beat + (c >> (frac - 6)))
                 baud_beats.append(beat)
                 tracks.append(int(beat_tracking))
                 epochs.append(epoch)
-                samples.append(z)
+                samples.append(y)
                 decisions.append(1 if a > 0 else 0)
-                stream.append(stream_sample(z, w))
-                baud += 1
+                stream.append(stream_sample(y, w))
 
-            # Loop filter, result used nine beats later
+            # Loop filter, result used nine beats later (twelve with two readers)
             ted_sum = int(sat(total >> ted_shift, w["ted"]))
             gear = 0 if first_baud < fields["gear1"] else (1 if first_baud < fields["gear2"] else 2)
             kp, ki = fields["shifts"][gear]
             adjust = int(sat((ted_sum << (frac - 6)) >> kp, frac + 4))
             delta = int(sat((ted_sum << (frac - 16)) >> ki if frac >= 16 else ted_sum >> (16 - frac + ki), 16))
-            pending[beat + 9] = (adjust, delta) if beat_tracking else (0, 0)
-
-            adjust, delta = pending.pop(beat, (0, 0))
-            if handoff and beat == decision_beat:
-                adjust = int(sat(rescale(self.acquisition["jump"], frac), frac + 4))
-            excess = instants[-1] + use - eight
-            limit = eight - use - guard
-            value = excess + adjust + (0 if beat == first_beat else carry)
-            phase = min(max(value, 0), limit)
-            carry = int(sat(value - phase, frac + 4))
-            step = min(max(use + delta, step_min), step_max)
-            if handoff and beat == decision_beat:
-                step = rescale(self.acquisition["step"], frac)
-                epoch += 1
-            beat_steps[beat] = step
+            pending[beat + delay] = (adjust, delta) if beat_tracking else (0, 0)
 
         # The unit shows the step register beside the slots of the beat
         # three beats older than the one the NCO works on
-        last = max(beat_steps) if beat_steps else 0
+        last = last_beat - 1
         steps = [beat_steps[min(b + 3, last)] for b in baud_beats]
         return {
-            "lms_updates": adapt.updates if adapt is not None else 0,
+            "lms_updates": adapt[0].updates if adapt else 0,
             "times": np.array(times),
             "stamps": np.array(stamps, dtype=np.int64),
             "steps": np.array(steps, dtype=np.int64),

@@ -27,6 +27,10 @@ RESIDUAL_PPM = 100
 OSR_SET = (1250, 2000, 3330)
 SNR_SWEEP = (16.0, 19.0, 22.0)
 
+# Second reader of the ous_2r sets: offsets of both readers up to the
+# specified 2 samples, and the second reader's amplitude against the first
+READER_GAIN_RANGE = (700, 1000)
+
 # Loop bandwidth per gear, as the fraction of a phase error removed per NCO
 # beat, or per baud where per_baud is set, and the integral gain as a
 # fraction of its square. The tracking gear is set per baud because the
@@ -83,10 +87,17 @@ def preamble_lead(delay, osr_milli, draw):
     return -int(math.ceil(delay)) - 1 - int(draw) % int(math.ceil(osr_milli / 1000.0))
 
 
-def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, draw, snr=None, speed=None, bypass=False, acq=None, lms=None):
+def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, draw, snr=None, speed=None, bypass=False, acq=None, lms=None,
+                  reader=None):
     snr = SNR_DB if snr is None else snr
     speed = SPEED_PPM if speed is None else speed
-    words, design = oc.make_zone(osr, pw50, PEAK_LSB, snr, HANDOFF, LOOP["gears"], step_ratio, bypass, acq)
+    reader = dict(oc.READER_DEFAULTS, **(reader or {}))
+    offsets = (0, 0)
+    gains = None
+    if reader["readers"] > 1:
+        offsets = (reader["offset0"], reader["offset1"])
+        gains = (reader["gain0_milli"] / 1000.0, reader["gain1_milli"] / 1000.0)
+    words, design = oc.make_zone(osr, pw50, PEAK_LSB, snr, HANDOFF, LOOP["gears"], step_ratio, bypass, acq, offsets, gains)
     lead = preamble_lead(design["delay"], osr, draw)
     words, design["shifts"] = program_loop(words, design, osr, pw50)
     if lms is not None:
@@ -111,6 +122,7 @@ def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, draw, snr=None,
         "lead": lead,
         "delay_micro": int(round(design["delay"] * 1e6)),
     }
+    sector.update(reader)
     info = {
         "delay": design["delay"],
         "step_ratio": step_ratio,
@@ -124,9 +136,29 @@ def _record(arguments):
     return sector_record(*arguments)
 
 
-def target_set(count, seed, reduced, jobs=1, bypass=False, snr=None, acq=None, lms=None):
-    """Random sectors; the reduced set cycles the three OSR corners."""
+def reader_draw(rng, readers):
+    """Reader line of one sector; one-reader sets keep the defaults."""
+    if readers == 1:
+        return dict(oc.READER_DEFAULTS)
+    offsets = rng.integers(-oc.OFFSET_MAX, oc.OFFSET_MAX + 1, size=2)
+    return {
+        "readers": 2,
+        "offset0": int(offsets[0]),
+        "offset1": int(offsets[1]),
+        "gain0_milli": 1000,
+        "gain1_milli": int(rng.integers(READER_GAIN_RANGE[0], READER_GAIN_RANGE[1] + 1)),
+        "asperity_reader": 0,
+    }
+
+
+def target_set(count, seed, reduced, jobs=1, bypass=False, snr=None, acq=None, lms=None, readers=1):
+    """Random sectors; the reduced set cycles the three OSR corners.
+
+    The reader draws come from a generator of their own, so a two-reader set
+    holds the same sectors as the one-reader set of its seed.
+    """
     rng = np.random.default_rng(seed)
+    reader_rng = np.random.default_rng(seed + 7919)
     calls = []
     for sid in range(count):
         if reduced:
@@ -139,16 +171,18 @@ def target_set(count, seed, reduced, jobs=1, bypass=False, snr=None, acq=None, l
         residual = rng.uniform(-RESIDUAL_PPM, RESIDUAL_PPM) * 1e-6
         draw = int(rng.integers(32, 64))
         step_ratio = (1.0 + residual) / (1.0 + freq * 1e-6) if bypass else 1.0
-        calls.append((sid, seed * 100000 + sid, osr, pw50, freq, clock, step_ratio, draw, snr, None, bypass, acq, lms))
+        reader = reader_draw(reader_rng, readers)
+        calls.append((sid, seed * 100000 + sid, osr, pw50, freq, clock, step_ratio, draw, snr, None, bypass, acq, lms, reader))
     if jobs > 1:
         with ProcessPoolExecutor(jobs) as pool:
             return list(pool.map(_record, calls, chunksize=16))
     return [_record(call) for call in calls]
 
 
-def ppm_set(per_point, seed, bypass=False):
+def ppm_set(per_point, seed, bypass=False, readers=1):
     """Clock offset sweep at a nominal zone step, no written frequency offset."""
     rng = np.random.default_rng(seed)
+    reader_rng = np.random.default_rng(seed + 7919)
     records = []
     sid = 0
     for osr in OSR_SET:
@@ -156,7 +190,9 @@ def ppm_set(per_point, seed, bypass=False):
             for _ in range(per_point):
                 pw50 = int(rng.integers(160, 261))
                 draw = int(rng.integers(32, 64))
-                records.append(sector_record(sid, seed * 100000 + sid, osr, pw50, 0, ppm, 1.0, draw, speed=0, bypass=bypass))
+                reader = reader_draw(reader_rng, readers)
+                records.append(sector_record(sid, seed * 100000 + sid, osr, pw50, 0, ppm, 1.0, draw, speed=0, bypass=bypass,
+                                             reader=reader))
                 sid += 1
     return records
 
@@ -198,6 +234,7 @@ def main():
     parser.add_argument("--bypass", type=int, default=0, help="1 puts the zones in acquisition bypass")
     parser.add_argument("--acq", default="", help="settle,window,lag in place of the harness values")
     parser.add_argument("--lms", type=int, help="enable LMS in every zone with this step shift")
+    parser.add_argument("--readers", type=int, choices=(1, 2), default=1)
     args = parser.parse_args()
     bypass = bool(args.bypass)
     acq = tuple(int(v) for v in args.acq.split(",")) if args.acq else None
@@ -205,12 +242,12 @@ def main():
         print("error: --acq takes settle,window,lag")
         return 1
     if args.kind == "ppm":
-        records = ppm_set(args.count, args.seed, bypass)
+        records = ppm_set(args.count, args.seed, bypass, args.readers)
     elif args.kind == "snr":
         records = snr_set(args.count, args.seed, bypass, args.jobs)
     else:
         records = target_set(args.count, args.seed, args.kind == "reduced", args.jobs, bypass, acq=acq,
-                             lms=args.lms)
+                             lms=args.lms, readers=args.readers)
     if args.only is not None:
         records = [r for r in records if r[0]["id"] == args.only]
         if not records:

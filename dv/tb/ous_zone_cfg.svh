@@ -31,6 +31,8 @@ class ous_zone_cfg;
   bit [15:0] acq_dmin;
   bit [15:0] acq_ref;
   bit [31:0] reserved[OUS_ZONE_WORDS];
+  bit signed [8:0] offset[2];
+  bit signed [9:0] jeq[2][OUS_JEQ_TAPS];
 
   constraint c_step {step inside {[OUS_STEP_MIN : 24'hD55555]};}
 
@@ -74,6 +76,21 @@ class ous_zone_cfg;
     acq_deadline = 16'd160;
     acq_dmin = 16'd0;
     acq_ref = reference_phase();
+    offset  = '{9'sd0, 9'sd0};
+    joint_mean();
+  endfunction
+
+  // Joint taps: on ous_2r the rounded mean of both readers, so that a
+  // second reader that copies the first gives the first reader's samples
+  // exactly; on ous_1r reader 0 alone, which it ignores anyway
+  function void joint_mean();
+    foreach (jeq[r, i]) jeq[r][i] = '0;
+    if (OUS_TB_READERS > 1) begin
+      jeq[0][OUS_JEQ_TAPS/2] = 10'sd128;
+      jeq[1][OUS_JEQ_TAPS/2] = 10'sd128;
+    end else begin
+      jeq[0][OUS_JEQ_TAPS/2] = 10'sd256;
+    end
   endfunction
 
   // Acquisition mode with a window of `window` bauds in blocks of 4 << block
@@ -199,13 +216,17 @@ class ous_zone_cfg;
         v[OUS_ZF_DMIN_LSB+:16] = acq_dmin;
       end
       OUS_ZW_ACQ_REF: v[15:0] = acq_ref;
-      OUS_ZW_OFFSET: v = '0;
+      OUS_ZW_OFFSET: begin
+        v[OUS_ZF_OFS0_LSB+:OUS_ZF_OFS_W] = offset[0];
+        v[OUS_ZF_OFS1_LSB+:OUS_ZF_OFS_W] = offset[1];
+      end
       default:
       if (w >= OUS_ZW_FSE_TAP0 && w < OUS_ZW_FSE_TAP0 + 8) begin
         v[9:0]   = taps[2*(w-OUS_ZW_FSE_TAP0)];
         v[25:16] = taps[2*(w-OUS_ZW_FSE_TAP0)+1];
-      end else if (w >= OUS_ZW_JEQ_TAP0 && w < OUS_ZW_JEQ_TAP0 + 5) begin
-        v = (w == OUS_ZW_JEQ_TAP0 + 2) ? 32'h0000_0100 : 32'h0;
+      end else if (w >= OUS_ZW_JEQ_TAP0 && w < OUS_ZW_JEQ_TAP0 + OUS_JEQ_TAPS) begin
+        v[OUS_ZF_JEQ0_LSB+:OUS_ZF_JEQ_W] = jeq[0][w-OUS_ZW_JEQ_TAP0];
+        v[OUS_ZF_JEQ1_LSB+:OUS_ZF_JEQ_W] = jeq[1][w-OUS_ZW_JEQ_TAP0];
       end else v = reserved[w];
     endcase
     return v;

@@ -18,6 +18,13 @@ class ous_acq_sector;
   int dmin;
   int reference;
 
+  // Second reader: demodulator shifts U_r (2^-24 baud) and the joint
+  // taps' response H_r at the preamble frequency
+  int readers;
+  longint shift[2];
+  longint h_re[2];
+  longint h_im[2];
+
   // Beats
   longint start_beat;
   longint start_phase;
@@ -25,6 +32,8 @@ class ous_acq_sector;
   // Blocks, indexed by number
   longint block_i[OUS_ACQ_BLOCKS];
   longint block_q[OUS_ACQ_BLOCKS];
+  longint block_i1[OUS_ACQ_BLOCKS];
+  longint block_q1[OUS_ACQ_BLOCKS];
   bit block_hold[OUS_ACQ_BLOCKS];
   bit block_done[OUS_ACQ_BLOCKS];
   int blocks_needed;
@@ -81,8 +90,16 @@ class ous_acq_sector;
     for (int m = 0; m < OUS_ACQ_BLOCKS; m++) begin
       block_i[m] = 0;
       block_q[m] = 0;
+      block_i1[m] = 0;
+      block_q1[m] = 0;
       block_hold[m] = 0;
       block_done[m] = 0;
+    end
+    readers = 1;
+    for (int r = 0; r < 2; r++) begin
+      shift[r] = 0;
+      h_re[r] = 0;
+      h_im[r] = 0;
     end
     start_beat = -1;
     start_phase = 0;
@@ -139,6 +156,8 @@ class ous_acq_model;
   };
   static const int T[12] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5};
 
+  int readers;
+
   // Sector at the equalizer output
   ous_acq_sector current;
   ous_acq_sector sectors[$];
@@ -150,7 +169,8 @@ class ous_acq_model;
   bit [31:0] ev_phase;
   bit [31:0] ev_mag;
 
-  function new();
+  function new(int readers = 1);
+    this.readers = readers;
     reset();
   endfunction
 
@@ -244,6 +264,24 @@ class ous_acq_model;
     s.reference = int'(ous_field(stage[OUS_ZW_ACQ_REF], 0, OUS_ZF_REF_W));
     s.blocks_needed = s.window >> s.lb;
     s.pair_target = (s.blocks_needed - s.lag > 1) ? s.blocks_needed - s.lag : 1;
+    s.readers = readers;
+    if (readers > 1) begin
+      for (int r = 0; r < 2; r++) begin
+        longint offset;
+        longint w[5];
+        offset = ous_sext(ous_field(stage[OUS_ZW_OFFSET], (r == 0) ? OUS_ZF_OFS0_LSB : OUS_ZF_OFS1_LSB,
+                                    OUS_ZF_OFS_W), OUS_ZF_OFS_W);
+        if (offset > OUS_OFS_MAX) offset = OUS_OFS_MAX;
+        if (offset < -OUS_OFS_MAX) offset = -OUS_OFS_MAX;
+        s.shift[r] = (offset * s.rstep) >>> 6;
+        for (int i = 0; i < 5; i++)
+        w[i] = ous_sext(ous_field(stage[OUS_ZW_JEQ_TAP0+i], (r == 0) ? OUS_ZF_JEQ0_LSB : OUS_ZF_JEQ1_LSB,
+                                  OUS_ZF_JEQ_W), OUS_ZF_JEQ_W);
+        // w[i] is tap m = i - 2
+        s.h_re[r] = w[2] - w[0] - w[4];
+        s.h_im[r] = w[1] - w[3];
+      end
+    end
     s.start_beat = beat_index;
     current = s;
     sectors.push_back(s);
@@ -260,6 +298,23 @@ class ous_acq_model;
     return (m > OUS_ACQ_BLOCKS - 1) ? -1 : int'(m);
   endfunction
 
+  // Phasor P_m of a block, with two readers their sum through the joint response
+  static function void phasor(ous_acq_sector s, int m, output longint pi, output longint pq);
+    longint re;
+    longint im;
+    if (s.readers > 1) begin
+      re = s.h_re[0] * s.block_i[m] - s.h_im[0] * s.block_q[m] + s.h_re[1] * s.block_i1[m] -
+          s.h_im[1] * s.block_q1[m];
+      im = s.h_re[0] * s.block_q[m] + s.h_im[0] * s.block_i[m] + s.h_re[1] * s.block_q1[m] +
+          s.h_im[1] * s.block_i1[m];
+      pi = ous_sat(re >>> (s.lb + 12), OUS_ACQ_PH_W);
+      pq = ous_sat(im >>> (s.lb + 12), OUS_ACQ_PH_W);
+    end else begin
+      pi = ous_sat(s.block_i[m] >>> (s.lb + 4), OUS_ACQ_PH_W);
+      pq = ous_sat(s.block_q[m] >>> (s.lb + 4), OUS_ACQ_PH_W);
+    end
+  endfunction
+
   // Block m is complete: pair it and add it to the window
   function void complete_block(ous_acq_sector s, int m, longint beat_index);
     longint pi_m;
@@ -273,16 +328,14 @@ class ous_acq_model;
       s.blocks_discarded++;
       return;
     end
-    pi_m = ous_sat(s.block_i[m] >>> (s.lb + 4), OUS_ACQ_PH_W);
-    pq_m = ous_sat(s.block_q[m] >>> (s.lb + 4), OUS_ACQ_PH_W);
+    phasor(s, m, pi_m, pq_m);
     s.accepted++;
     s.number_sum += m;
     s.sum_i += pi_m;
     s.sum_q += pq_m;
     e = m - s.lag;
     if (e >= 0 && s.block_done[e] && !s.block_hold[e]) begin
-      pi_e = ous_sat(s.block_i[e] >>> (s.lb + 4), OUS_ACQ_PH_W);
-      pq_e = ous_sat(s.block_q[e] >>> (s.lb + 4), OUS_ACQ_PH_W);
+      phasor(s, e, pi_e, pq_e);
       s.d_re += pi_m * pi_e + pq_m * pq_e;
       s.d_im += pq_m * pi_e - pi_m * pq_e;
       s.pairs++;
@@ -326,15 +379,40 @@ class ous_acq_model;
         ((longint'(s.number_sum) * reciprocal_of(s.accepted)) >>> (8 - s.lb));
   endfunction
 
-  // Equalizer output of one beat, in cycle b + 7
-  function void process(ous_beat beat, bit [31:0] stage[OUS_ZONE_WORDS]);
+  // Quarter-wave cosine and sine of an 8-bit demodulator angle
+  static function void demod(int angle, output int c, output int sn);
+    int quarter;
+    int f;
+    quarter = angle >> 6;
+    f = angle & 63;
+    case (quarter)
+      0: begin
+        c  = K[f];
+        sn = K[63-f];
+      end
+      1: begin
+        c  = -K[63-f];
+        sn = K[f];
+      end
+      2: begin
+        c  = -K[f];
+        sn = -K[63-f];
+      end
+      default: begin
+        c  = K[63-f];
+        sn = -K[f];
+      end
+    endcase
+  endfunction
+
+  // Equalizer output of one beat, in cycle b + 7; `second` is the second
+  // reader's beat on ous_2r
+  function void process(ous_beat beat, bit [31:0] stage[OUS_ZONE_WORDS], ous_beat second = null);
     ous_acq_sector s;
     longint x;
     longint u;
     int m;
     int angle;
-    int quarter;
-    int f;
     int c;
     int sn;
     int y;
@@ -352,30 +430,18 @@ class ous_acq_model;
       m = block_of(s, x);
       if (m < 0) continue;
       u = x * s.rstep;
-      angle = int'((u >>> 18) & 255);
-      quarter = angle >> 6;
-      f = angle & 63;
-      case (quarter)
-        0: begin
-          c  = K[f];
-          sn = K[63-f];
-        end
-        1: begin
-          c  = -K[63-f];
-          sn = K[f];
-        end
-        2: begin
-          c  = -K[f];
-          sn = -K[63-f];
-        end
-        default: begin
-          c  = K[63-f];
-          sn = -K[f];
-        end
-      endcase
+      angle = int'(((u - s.shift[0]) >>> 18) & 255);
+      demod(angle, c, sn);
       y = beat.fse_y[i];
       s.block_i[m] += longint'(y * c);
       s.block_q[m] += longint'(-y * sn);
+      if (s.readers > 1 && second != null) begin
+        angle = int'(((u - s.shift[1]) >>> 18) & 255);
+        demod(angle, c, sn);
+        y = second.fse_y[i];
+        s.block_i1[m] += longint'(y * c);
+        s.block_q1[m] += longint'(-y * sn);
+      end
       if (beat.hold) s.block_hold[m] = 1;
       if (block_of(s, x + 1) != m) complete_block(s, m, beat.index);
     end
@@ -417,6 +483,7 @@ class ous_acq_model;
     longint k_next;
     bit qualifies;
     bit released_now;
+    longint earliest;
 
     clear_events();
     s = beat.acq;
@@ -424,6 +491,9 @@ class ous_acq_model;
     if (beat.is_end()) beat.acq_fail = s.fail;
     if (s.released) return;
 
+    // The combination of two readers takes a stage, so their hand-off
+    // comes a beat later
+    earliest = s.window_beat + ((s.readers > 1) ? 1 : 0);
     count = 0;
     for (int j = 0; j < OUS_LANES; j++)
     if (s.nominal_phase + longint'(j) * s.zone_step < BeatSpan) count++;
@@ -440,7 +510,7 @@ class ous_acq_model;
       beat.acq_fail = 1;
     end else if (beat.is_active()) begin
       qualifies = (beat.index >= s.start_beat + OUS_ACQ_MIN_BEATS) && !beat.hold &&
-          s.window_done && beat.index >= s.window_beat && nominal_next <= longint'(s.deadline);
+          s.window_done && beat.index >= earliest && nominal_next <= longint'(s.deadline);
       if (qualifies) begin
         released_now = 1;
         if (s.magnitude >= s.dmin) s.handoff = 1;
@@ -459,7 +529,7 @@ class ous_acq_model;
     if (!released_now) return;
 
     s.released = 1;
-    s.estimate_valid = s.window_done && beat.index >= s.window_beat;
+    s.estimate_valid = s.window_done && beat.index >= earliest;
     s.handoff_beat = beat.index;
     s.handoff_bidx = int'(k_next);
     s.reg_step = '0;

@@ -42,6 +42,15 @@ class ous_beat;
   int epoch;
   bit track;
 
+  // Each reader's interpolated slots in ous_2r. The joint equalizer then
+  // writes its output over slot_z, which the slicer takes.
+  int slot_zr[2][OUS_SLOTS];
+
+  // Where each reader's bank read slot 0: window lane (-2 .. 9) and mu,
+  // for that reader's LMS regressor
+  int reader_lane[2];
+  int reader_mu[2];
+
   // Slicer, detector and loop filter
   int slot_sample[OUS_SLOTS];
   bit slot_bit[OUS_SLOTS];
@@ -92,9 +101,15 @@ class ous_beat;
       slot_lane[j] = 0;
       slot_mu[j] = 0;
       slot_z[j] = 0;
+      slot_zr[0][j] = 0;
+      slot_zr[1][j] = 0;
       slot_sample[j] = 0;
       slot_bit[j] = 0;
       slot_ideal[j] = 0;
+    end
+    for (int r = 0; r < 2; r++) begin
+      reader_lane[r] = 0;
+      reader_mu[r] = 0;
     end
     bidx = 0;
     sidx = 0;

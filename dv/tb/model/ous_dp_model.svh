@@ -1,7 +1,9 @@
 // Bit-true, cycle-stepped model of the datapath from ADC beat to packer input.
 // Every unit runs on the beat that is at its input in the current cycle and
 // captures its fields in that cycle, so the model keeps the RTL latencies
-// and loop delays. Beats live in a ring of records until they leave.
+// and loop delays. Beats live in a ring of records until they leave. With
+// two readers the second reader's front end and equalizer run on a second
+// ring, and the joint equalizer sits between interpolator and slicer.
 
 `ifndef OUS_DP_MODEL_SVH
 `define OUS_DP_MODEL_SVH
@@ -15,18 +17,26 @@ class ous_dp_model;
   localparam longint AtAcq = longint'(OUS_LAT_FE) + longint'(OUS_LAT_FSE);
   localparam longint AtAcqOut = AtAcq + longint'(OUS_LAT_ACQ);
   localparam longint AtNco = longint'(OUS_LAT_NCO);
-  localparam longint AtTl = AtNco + longint'(OUS_LAT_ITP);
-  localparam longint AtSm = AtTl + longint'(OUS_LAT_TL);
-  localparam longint AtOut = AtSm + longint'(OUS_LAT_SM);
+  localparam longint AtJeq = AtNco + longint'(OUS_LAT_ITP);
+  longint AtTl;
+  longint AtSm;
+  longint AtOut;
+  longint LoopDelay;
+  longint LmsDelay;
 
+  int readers;
   ous_fe_model fe;
   ous_fse_model fse;
   ous_acq_model acq;
+  ous_fe_model fe_second;
+  ous_fse_model fse_second;
   ous_itp_model itp;
+  ous_jeq_model jeq;
   ous_tl_model tl;
   ous_sm_model sm;
 
   ous_beat ring[64];
+  ous_beat ring_second[64];
   longint cycle_count;
 
   // Bus into the packer in the last cycle
@@ -77,14 +87,26 @@ class ous_dp_model;
   longint nco_carry;
   bit nco_loop_applied;
 
-  function new();
+  function new(int readers = 1);
+    this.readers = readers;
+    AtTl = AtJeq + ((readers > 1) ? longint'(OUS_LAT_JEQ) : 0);
+    AtSm = AtTl + longint'(OUS_LAT_TL);
+    AtOut = AtSm + longint'(OUS_LAT_SM);
+    LoopDelay = (readers > 1) ? longint'(OUS_LAT_LOOP_2R) : longint'(OUS_LAT_LOOP);
+    LmsDelay = longint'(OUS_LMS_DELAY) + ((readers > 1) ? longint'(OUS_LAT_JEQ) : 0);
     fe  = new();
     fse = new();
-    acq = new();
+    acq = new(readers);
+    fe_second = new();
+    fse_second = new();
     itp = new();
+    jeq = new();
     tl  = new();
     sm  = new();
-    for (int i = 0; i < 64; i++) ring[i] = new();
+    for (int i = 0; i < 64; i++) begin
+      ring[i] = new();
+      ring_second[i] = new();
+    end
     reset();
   endfunction
 
@@ -92,10 +114,16 @@ class ous_dp_model;
     fe.reset();
     fse.reset();
     acq.reset();
+    fe_second.reset();
+    fse_second.reset();
     itp.reset();
+    jeq.reset();
     tl.reset();
     sm.reset();
-    for (int i = 0; i < 64; i++) ring[i].clear(-1);
+    for (int i = 0; i < 64; i++) begin
+      ring[i].clear(-1);
+      ring_second[i].clear(-1);
+    end
     cycle_count = 0;
     clear_outputs();
     step = OUS_STEP_RESET;
@@ -104,6 +132,10 @@ class ous_dp_model;
   // Record of beat b; beats before the first cycle are empty bubbles
   function ous_beat beat_at(longint b);
     return ring[int'(((b%Ring)+Ring)%Ring)];
+  endfunction
+
+  function ous_beat second_at(longint b);
+    return ring_second[int'(((b%Ring)+Ring)%Ring)];
   endfunction
 
   // Record of beat b while it is still held, otherwise null
@@ -157,9 +189,11 @@ class ous_dp_model;
 
   function void cycle(bit [47:0] adc, bit [3:0] sf, bit [31:0] stage[32], bit [31:0] sync_pattern,
                       bit [31:0] sync_ctrl, bit [31:0] sync_window, bit [31:0] ta_ctrl,
-                      bit [31:0] dropout_ctrl);
+                      bit [31:0] dropout_ctrl, bit [47:0] adc_second = '0);
     ous_beat beat;
+    ous_beat second;
     longint  c;
+    bit hold_first;
 
     c = cycle_count;
     clear_outputs();
@@ -169,23 +203,45 @@ class ous_dp_model;
     beat.clear(c);
     beat.adc = adc;
     beat.sf = sf;
+    second = second_at(c);
+    second.clear(c);
+    second.adc = adc_second;
+    second.sf = sf;
 
-    // Front end
+    // Front end. Each reader's loops freeze on its own flags, and every
+    // later unit sees the OR of both holds.
     beat = beat_at(c - AtFe);
     if (beat.is_capture()) fe.capture(stage, ta_ctrl, dropout_ctrl);
     ev_hold = fe.process(beat);
+    if (readers > 1) begin
+      second = second_at(c - AtFe);
+      if (second.is_capture()) fe_second.capture(stage, ta_ctrl, dropout_ctrl);
+      void'(fe_second.process(second));
+      hold_first = beat.hold;
+      beat.hold = hold_first || second.hold;
+      ev_hold = beat.hold && beat.is_active();
+    end
 
     // Equalizer: a start beat loads the taps, then the LMS update from the
-    // NCO beat OUS_LMS_DELAY earlier, then the FIR with the taps of the beat
+    // NCO beat LmsDelay earlier, then the FIR with the taps of the beat.
+    // Both readers of ous_2r adapt from the joint output's error.
     beat = beat_at(c - AtFse);
-    if (beat.index >= 0 && beat.sf[OUS_SF_START]) fse.start_seen(beat.index);
-    if (beat.is_capture()) fse.capture(stage);
-    lms_update(c - AtFse - longint'(OUS_LMS_DELAY));
+    second = second_at(c - AtFse);
+    if (beat.index >= 0 && beat.sf[OUS_SF_START]) begin
+      fse.start_seen(beat.index);
+      fse_second.start_seen(beat.index);
+    end
+    if (beat.is_capture()) begin
+      fse.capture(stage, (readers > 1) ? 0 : -1);
+      if (readers > 1) fse_second.capture(stage, 1);
+    end
+    lms_update(c - AtFse - LmsDelay);
     fse.process(beat);
+    if (readers > 1) fse_second.process(second);
 
     // Acquisition on the equalizer output
     beat = beat_at(c - AtAcq);
-    acq.process(beat, stage);
+    acq.process(beat, stage, (readers > 1) ? second_at(c - AtAcq) : null);
 
     // NCO and interpolators
     beat = beat_at(c - AtNco);
@@ -199,8 +255,11 @@ class ous_dp_model;
             c - AtNco + 1
         ),
         beat_at(
-            c - AtNco - longint'(OUS_LAT_LOOP))
+            c - AtNco - LoopDelay)
     );
+    if (readers > 1)
+      itp.second_reader(beat, beat_at(c - AtNco - 1), beat_at(c - AtNco + 1), second_at(c - AtNco),
+                        second_at(c - AtNco - 1), second_at(c - AtNco + 1));
     step = itp.step[OUS_STEP_W-1:0];
     nco_beat = c - AtNco;
     nco_phase = beat.nco_phase;
@@ -218,6 +277,14 @@ class ous_dp_model;
     ev_acq_step = acq.ev_step;
     ev_acq_phase = acq.ev_phase;
     ev_acq_mag = acq.ev_mag;
+
+    // Joint equalizer, on the beat the slicer takes next
+    if (readers > 1) begin
+      beat = beat_at(c - AtTl);
+      if (beat.is_capture()) jeq.capture(stage);
+      jeq.process(beat_at(c - AtTl - 2), beat_at(c - AtTl - 1), beat, beat_at(c - AtTl + 1),
+                  beat_at(c - AtTl + 2));
+    end
 
     // Slicer, detector and loop filter
     beat = beat_at(c - AtTl);
@@ -264,9 +331,20 @@ class ous_dp_model;
   function void lms_update(longint u);
     ous_beat source;
     ous_beat fe[4];
+    ous_beat beats_first[5];
+    ous_beat beats_second[5];
     ev_lms = 1'b0;
     source = find_beat(u);
     if (source == null) return;
+    if (readers > 1) begin
+      for (int k = 0; k < 5; k++) begin
+        beats_first[k]  = beat_at(u - 3 + k);
+        beats_second[k] = second_at(u - 3 + k);
+      end
+      ev_lms = fse.update_reader(source, beats_first, source.reader_lane[0], source.reader_mu[0]);
+      void'(fse_second.update_reader(source, beats_second, source.reader_lane[1], source.reader_mu[1]));
+      return;
+    end
     for (int k = 0; k < 4; k++) fe[k] = beat_at(u - 2 + k);
     ev_lms = fse.update(source, fe);
   endfunction

@@ -9,6 +9,9 @@ class ous_fse_model;
   bit [31:0] fse_ctrl;
   int gear1;
 
+  // On ous_2r: this reader's centre joint tap is negative
+  bit centre_negative;
+
   // Taps that equalized the last beat processed
   int taps_used[OUS_FSE_TAPS];
 
@@ -38,6 +41,7 @@ class ous_fse_model;
     for (int m = 0; m < OUS_FSE_TAPS - 1; m++) history[m] = 0;
     fse_ctrl = '0;
     gear1 = 0;
+    centre_negative = 0;
     last_start = -(longint'(1) << 40);
   endfunction
 
@@ -45,7 +49,9 @@ class ous_fse_model;
     return acc[m] >>> OUS_LMS_FRAC_W;
   endfunction
 
-  function void capture(bit [31:0] stage[OUS_ZONE_WORDS]);
+  // `reader` is 0 or 1 on ous_2r, where the sign of that reader's centre
+  // joint tap is captured with FSE_CTRL
+  function void capture(bit [31:0] stage[OUS_ZONE_WORDS], int reader = -1);
     bit [31:0] word;
     for (int i = 0; i < OUS_FSE_TAPS / 2; i++) begin
       word = stage[OUS_ZW_FSE_TAP0+i];
@@ -54,6 +60,10 @@ class ous_fse_model;
     end
     fse_ctrl = stage[OUS_ZW_FSE_CTRL];
     gear1 = int'(ous_field(stage[OUS_ZW_GEAR], OUS_ZF_GEAR1_LSB, OUS_BIDX_W));
+    word = stage[OUS_ZW_JEQ_TAP0+2];
+    centre_negative = 1'b0;
+    if (reader >= 0)
+      centre_negative = word[((reader == 0) ? OUS_ZF_JEQ0_LSB : OUS_ZF_JEQ1_LSB) + OUS_ZF_JEQ_W - 1];
   endfunction
 
   // A start beat, with or without zone error, reaching the equalizer
@@ -61,20 +71,8 @@ class ous_fse_model;
     last_start = beat_index;
   endfunction
 
-  // Update from NCO beat u, made before the equalizer takes beat u + 32.
-  // fe holds FE beats u - 2 to u + 1.
-  function bit update(ous_beat u, ous_beat fe[4]);
-    int lane;
-    int mu;
-    int main;
-    int shift;
-    int error_sign;
-    int n;
-    int v0;
-    int v1;
-    int regressor;
-    longint next;
-
+  // Whether NCO beat u makes an update, counting the ones that do not
+  function bit updates_from(ous_beat u);
     if (!fse_ctrl[OUS_ZF_LMS_EN]) return 1'b0;
     if (!u.track || u.slot_cnt == 0 || u.bidx < gear1) return 1'b0;
     if (u.hold) begin
@@ -85,24 +83,59 @@ class ous_fse_model;
       dropped_updates++;
       return 1'b0;
     end
+    return 1'b1;
+  endfunction
 
-    lane = u.slot_lane[0];
-    mu = u.slot_mu[0];
-    error_sign = (u.slot_z[0] - u.slot_ideal[0] >= 0) ? 1 : -1;
+  // One step of every tap but the main one. Sample n of the window is the
+  // regressor's newest sample, window[k] its sample k.
+  function void step_taps(int window[], int n, int mu, int error_sign);
+    int main;
+    int shift;
+    int v0;
+    int v1;
+    int regressor;
+    longint next;
     main = int'(ous_field(fse_ctrl, OUS_ZF_MAIN_LSB, OUS_ZF_MAIN_W));
     shift = int'(ous_field(fse_ctrl, OUS_ZF_LMS_MU_LSB, OUS_ZF_LMS_MU_W));
-
-    // Sample n of FE beat u - 2 is index 16 + lane of the window
-    n = 2 * OUS_LANES + lane;
     for (int m = 0; m < OUS_FSE_TAPS; m++) begin
       if (m == main) continue;
-      v0 = fe[(n-m)/OUS_LANES].fe_v[(n-m)%OUS_LANES];
-      v1 = fe[(n-m+1)/OUS_LANES].fe_v[(n-m+1)%OUS_LANES];
+      v0 = window[n-m];
+      v1 = window[n-m+1];
       regressor = 64 * v0 + mu * (v1 - v0);
       next = longint'(acc[m]) - longint'(error_sign * ((regressor >= 0) ? 1 : -1)) * (longint'(1) << shift);
       acc[m] = int'(ous_sat(next, OUS_LMS_ACC_W));
     end
     updates++;
+  endfunction
+
+  // Update from NCO beat u, made before the equalizer takes beat u + 32.
+  // fe holds FE beats u - 2 to u + 1.
+  function bit update(ous_beat u, ous_beat fe[4]);
+    int window[];
+    if (!updates_from(u)) return 1'b0;
+    window = new[4 * OUS_LANES];
+    foreach (window[k]) window[k] = fe[k/OUS_LANES].fe_v[k%OUS_LANES];
+
+    // Sample n of FE beat u - 2 is index 16 + lane of the window
+    step_taps(window, 2 * OUS_LANES + u.slot_lane[0], u.slot_mu[0],
+              (u.slot_z[0] - u.slot_ideal[0] >= 0) ? 1 : -1);
+    return 1'b1;
+  endfunction
+
+  // Update of one ous_2r reader from joint beat u, made before the
+  // equalizer takes beat u + 35. fe holds this reader's FE beats u - 3 to
+  // u + 1, and lane (-2 .. 9) and mu are where its bank interpolated slot 0.
+  // The error is that of the joint output, inverted when the reader's
+  // centre joint tap is negative.
+  function bit update_reader(ous_beat u, ous_beat fe[5], int lane, int mu);
+    int window[];
+    int error_sign;
+    if (!updates_from(u)) return 1'b0;
+    window = new[5 * OUS_LANES];
+    foreach (window[k]) window[k] = fe[k/OUS_LANES].fe_v[k%OUS_LANES];
+    error_sign = (u.slot_z[0] - u.slot_ideal[0] >= 0) ? 1 : -1;
+    if (centre_negative) error_sign = -error_sign;
+    step_taps(window, 3 * OUS_LANES + lane, mu, error_sign);
     return 1'b1;
   endfunction
 

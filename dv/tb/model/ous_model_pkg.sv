@@ -9,6 +9,7 @@ package ous_model_pkg;
   `include "ous_fse_model.svh"
   `include "ous_acq_model.svh"
   `include "ous_itp_model.svh"
+  `include "ous_jeq_model.svh"
   `include "ous_tl_model.svh"
   `include "ous_sm_model.svh"
   `include "ous_dp_model.svh"
