@@ -1244,10 +1244,13 @@ module tb_model_selftest;
     int shift;
     int worst;
     int bad_gain;
+    int over;
     real want;
     real error;
     real gain;
+    real limit;
     worst = 0;
+    over = 0;
     bad_gain = 0;
     for (int n = 0; n < 2000; n++) begin
       x = longint'($urandom()) - longint'(32'h8000_0000);
@@ -1265,6 +1268,12 @@ module tb_model_selftest;
       if (error > 32768.0) error -= 65536.0;
       if (error < -32768.0) error += 65536.0;
       if (error < 0.0) error = -error;
+      // Bound: residual angle after 12 steps (atan 2^-11, 5.1 units), table
+      // rounding (12 x 0.5), and one LSB of Y truncated in each of the 12
+      // steps against the magnitude the gain brings
+      limit = 11.2 + 12.0 * 65536.0 / (2.0 * 3.14159265358979 * 1.6468 *
+          $sqrt(real'(x) * real'(x) + real'(y) * real'(y)) / $pow(2.0, real'(shift)));
+      if (error > limit) over++;
       if ($rtoi(error) > worst && $sqrt(real'(x) * real'(x) + real'(y) * real'(y)) > 4096.0)
         worst = $rtoi(error);
       gain = real'(x_out) * $pow(2.0, real'(shift)) /
@@ -1272,7 +1281,8 @@ module tb_model_selftest;
       if ($sqrt(real'(x) * real'(x) + real'(y) * real'(y)) > 65536.0 && (gain < 1.64 || gain > 1.655))
         bad_gain++;
     end
-    check(worst <= 8, $sformatf("acquisition CORDIC: angle error %0d units of 2^-16 turn", worst));
+    check(over == 0, $sformatf("acquisition CORDIC: %0d angles beyond the error bound, worst %0d units of 2^-16 turn above 4096",
+                               over, worst));
     check(bad_gain == 0, $sformatf("acquisition CORDIC: %0d magnitudes off the gain", bad_gain));
   endfunction
 
