@@ -48,7 +48,8 @@ report_cell_usage > $out_dir/cells.rpt
 # Worst endpoint of each unit, by the instance names of the core
 foreach {unit pattern} {ous_ctl u_core.u_ctl* ous_fe u_core.g_reader*u_fe.* ous_fse u_core.g_reader*u_fse.* \
                         ous_lad u_core.u_lad* ous_itp u_core.u_itp* ous_jeq u_core.g_joint*u_jeq* \
-                        ous_tl u_core.u_tl* ous_sm u_core.u_sm* ous_pck u_core.u_pck*} {
+                        ous_tl u_core.u_tl* ous_sm u_core.u_sm* ous_pck u_core.u_pck*
+                        ous_acq u_core.u_acq* ous_fse_lms u_core.g_reader*u_fse.u_lms* ous_tl_lms u_core.u_tl.u_lms*} {
   set cells [get_cells -quiet $pattern]
   if {[llength $cells] == 0} {
     puts "no registers matched for $unit"
