@@ -226,10 +226,9 @@ updates from consecutive beats are never lost. A start beat ``s`` loads the
 accumulators at the end of cycle ``s + 3``, and condition 3 means exactly
 that an update written in cycle ``b + 35`` is dropped when ``s > b``.
 
-In ``ous_2r`` both equalizers take the error sign of the joint output,
-each multiplied by the sign of its reader's centre joint tap, with the
-lane and mu of that reader's slot 0 sample. These are inputs of
-``ous_fse``, so one error can drive both readers.
+In ``ous_2r`` both equalizers adapt from the error of the joint output,
+which arrives three cycles later, as given under the dual-reader variant
+(equalizer adaptation).
 
 Look-ahead delay
 ----------------
@@ -421,11 +420,12 @@ Fields
 
 The unit's start beat is beat ``s`` on ``fse_*`` in cycle ``s + 7``. The
 unit reads each field from ``cfg_*`` when the start beat reaches the stage
-that uses it, in cycles ``s + 6`` to ``s + 22``, and keeps it for the
-sector. The capture lock of ous_ctl holds the staging steady over that
-span, so the fields are those staged when the read gate rose. A bench that
-drives the unit alone must hold ``cfg_*`` steady from ``s + 6`` to
-``s + 22``.
+that uses it, in cycles ``s + 6`` to ``s + 22`` (from ``s + 5`` with two
+readers, which take RSTEP and OFFSET a cycle earlier for the offset
+angles), and keeps it for the sector. The capture lock of ous_ctl holds
+the staging steady over that span, so the fields are those staged when the
+read gate rose. A bench that drives the unit alone must hold ``cfg_*``
+steady over the same span.
 
 ============ ============================= ==================================
 symbol       field                         use
@@ -542,11 +542,20 @@ joint equalizer's response at the preamble frequency is, for each reader::
 because a delay of one baud turns the preamble by a quarter turn. The block
 phasor used from here on is the complex sum::
 
-    P_m = sat_16((H_0 S_m(0) + H_1 S_m(1)) >>> (lb + 13))   (both parts)
+    P_m = sat_16((H_0 S_m(0) + H_1 S_m(1)) >>> (lb + 12))   (both parts)
 
-where ``S_m(r) = SI_m + j SQ_m`` of reader ``r``. Joint taps are taken in
-units of 2^-9, like the equalizer taps. With one reader ``P_m`` is as given
-above.
+where ``S_m(r) = SI_m + j SQ_m`` of reader ``r``. The joint taps are in the
+format of the joint equalizer, 8 fractional bits, so the extra shift of 8
+keeps the scale of one reader. A unit main tap (``w[0][0] = 256`` and
+every other tap 0) gives ``H_0 = 256``, ``H_1 = 0`` and exactly the
+``P_m`` of reader 0 alone, ``sat_16(S_m(0) >>> (lb + 4))``. With
+``w[0][0] = w[1][0] = 128`` it is the mean of the two readers' phasors.
+With one reader ``P_m`` is as given above.
+
+The combination takes one more pipeline stage inside the look-ahead
+delay, so the decisions still reach the NCO in cycle ``t + 26`` and the
+timing loop is not lengthened. It is why the hand-off beat is ``b_w + 1``
+at the earliest with two readers.
 
 Angles
 ~~~~~~
@@ -779,8 +788,13 @@ Each front end runs its own DC and gain loops and its own asperity and
 dropout detectors, with the same zone and global fields for both readers,
 and freezes its loops on its own flags. The hold flag of a beat is the OR
 of the hold flags of both readers, so an asperity or a dropout on either
-reader makes the NCO coast and sets STATUS.HOLD. The sector flags come from
-the one sequencer and are the same for both readers.
+reader makes the NCO coast and sets STATUS.HOLD. Acquisition, the
+look-ahead delay and every unit after it see only this OR, so hold on
+either reader also invalidates an acquisition block, defers the hand-off
+and stops the adaptation of both equalizers. The sector flags come from
+the one sequencer and are the same for both readers, so the units that
+take one set of flags (acquisition, the look-ahead delay and the tap
+snapshot) take those of reader 0.
 
 Reader offsets
 ~~~~~~~~~~~~~~
@@ -873,6 +887,66 @@ which has no bauds. The equalizer treats an epoch change like any other
 baud, so the outputs next to a zero-phase start mix samples from both sides
 of the jump, and the detector discards its straddling pair as before.
 
+Equalizer adaptation
+~~~~~~~~~~~~~~~~~~~~
+
+Both equalizers adapt from the one error of the joint stream. The rules of
+the sign-sign LMS section hold for each reader, with the error, the
+regressor instant and the timing below in place of those of ``ous_1r``.
+
+The error of NCO beat ``b`` is that of its slot 0 in the joint stream,
+``y - d``, with ``y`` the joint output and ``d`` its ideal sample from the
+slicer. Its sign ``s_e`` is common to both readers, and reader ``r``
+steps its taps with::
+
+    s_e(r) = -s_e  if w_r[0] < 0,  else  s_e
+
+so a reader whose centre joint tap is negative adapts against its inverted
+contribution. A centre tap of 0 counts as positive. The magnitude of the
+centre tap and the other four joint taps of the reader change nothing,
+because only signs enter the update. The sign bit of ``w_r[0]`` (bit 9 of
+zone word 23 for reader 0, bit 25 for reader 1) is captured with FSE_CTRL
+at the equalizer's start beat. The update conditions use the tracking
+flag, hold and gear of the joint beat, so hold on either reader stops both.
+
+Each reader's regressor is taken where its bank interpolated the baud.
+With slot 0 in lane ``i`` at phase ``mu``, and ``I``, ``c`` and ``mu_r``
+of reader ``r`` from the offset rule (reader offsets)::
+
+    L_r = i + I + c                                        (-2 .. 9)
+    n_r = 8b + L_r
+    r_m = 64 * v_r(n_r - m) + mu_r * (v_r(n_r - m + 1) - v_r(n_r - m))
+
+with ``v_r`` the FE output of reader ``r``. It reads FE samples
+``v_r(n_r - 15)`` to ``v_r(n_r + 1)``, which lie in FE beats ``b - 3`` to
+``b + 1``. For example, an offset of -128 with slot 0 in lane 0 at
+``mu = 0`` gives ``L_r = -2``, and the oldest sample read is
+``v_r(8b - 17)``, lane 7 of beat ``b - 3``. With a zero offset the
+regressor is that of ``ous_1r``.
+
+=========== ================================================================
+cycle       step
+=========== ================================================================
+b + 31      slots of beat ``b`` leave the interpolator, with ``L_r`` and
+            ``mu_r`` of slot 0 for each reader
+b + 34      joint output of beat ``b``
+b + 36      error sign, ``L_r`` and ``mu_r`` reach the equalizers, and the
+            samples of FE beats ``b - 3`` to ``b + 1`` are selected
+b + 37      regressor signs ``s_m``
+b + 38      accumulators written at the end of the cycle
+b + 39      FE beat ``b + 35`` in the first FIR stage with the new taps
+=========== ================================================================
+
+So the update from beat ``b`` first applies to equalizer beat ``b + 35``
+(``OUS_LMS_DELAY_2R``), whose output leaves in cycle ``b + 42``, and
+beats up to ``b + 34`` use the taps from before it. Each equalizer keeps
+``OUS_LMS_HIST_2R = 35`` FE beats of history (``OUS_LMS_HIST = 31`` in
+``ous_1r``), so that its five oldest entries hold beats ``b - 3`` to
+``b + 1`` when the error arrives. Beat ``b - 3`` enters that history one
+cycle after the rise of its sector was sampled at the earliest, so an
+update never reads a value from before reset. Condition 3 means exactly
+that an update written in cycle ``b + 38`` is dropped when ``s > b``.
+
 Latencies and the timing loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -889,6 +963,9 @@ decisions of beat b                  b + 33      b + 36
 sync verdict and stream bus          b + 35      b + 38
 FIFO write of a beat completed by b  end of b+36 end of b+39
 first cycle it can show on TVALID    b + 37      b + 40
+acquisition decision for NCO beat b  b + 26      b + 26
+error sign of beat b at the FSE      b + 33      b + 36
+first FSE beat with its update       b + 32      b + 35
 ==================================== =========== ===========
 
 A loop result of NCO beat ``t`` leaves the loop filter in cycle ``t + 38``
@@ -897,4 +974,5 @@ of beat ``t + 12``. The path from interpolator output back to the NCO is
 therefore ``OUS_LAT_BACK_2R = 8`` cycles (``OUS_LAT_BACK = 5`` in
 ``ous_1r``), and the whole loop is ``OUS_LAT_LOOP_2R = 12`` NCO beats
 (``OUS_LAT_LOOP = 9``). The requirement allows at most 10 cycles from
-interpolator output to NCO.
+interpolator output to NCO, and the joint equalizer is the only addition
+to that path. Acquisition and the adaptation lie outside the timing loop.

@@ -2,47 +2,45 @@ Timing
 ======
 
 Both tops meet their 3.0 ns clock at the ASAP7 slow corner after synthesis.
-The figures on this page come from one run of ``make synth`` on the
-full-size design with the constraints of ``syn/ous.sdc``, which leave a fifth
-of the cycle to the logic outside the ports and take 60 ps of clock
-uncertainty. The run leaves its reports in ``build/synth/ous_1r``. No
-endpoint has negative slack, and the worst one has 124 ps.
-
-===================== ===============================
-result                value
-===================== ===============================
-worst slack           +124 ps (acquisition, ``D``)
-total negative slack  0
-cells                 99,218 (14,563 registers)
-cell area             16,350 um^2
-===================== ===============================
-
-The acquisition unit accounts for nearly all of the growth over the
-build before it, which ``make synth`` puts at 64,245 cells and 9,447
-registers. Of the registers 4,807 are in ``ous_acq``, and with its changes
-to the NCO and the control unit it adds about 35,000 cells. These are synthesis figures. The design has not been through place
-and route yet, so wire loads and buffering are estimates.
-
-full-size designs with the constraints of ``syn/ous.sdc``, which leave a
-fifth of the cycle to the logic outside the ports and take 60 ps of clock
-uncertainty. The run leaves its reports in ``build/synth/ous_1r`` and
-``build/synth/ous_2r``. No endpoint of either top has negative slack.
+The figures on this page come from one run of
+``make synth TOPS="ous_1r ous_2r"`` on the full-size designs, with the
+constraints of ``syn/ous.sdc``, which leave a fifth of the cycle to the
+logic outside the ports and take 60 ps of clock uncertainty. The run
+leaves its reports in ``synth/ous_1r`` and ``synth/ous_2r`` under the
+build folder. No endpoint of either top has negative slack.
 
 ===================== ================================ ================================
 result                ``ous_1r``                       ``ous_2r``
 ===================== ================================ ================================
-worst slack           +159 ps (timing error detector)  +145 ps (timing error detector)
+worst slack           +189 ps (acquisition, S5)        +50 ps (acquisition, positions)
 total negative slack  0                                0
-cells                 64,245 (9,447 registers)         131,720 (15,894 registers)
-cell area             11,169 um^2                      21,017 um^2
+cells                 109,134 (17,258 registers)       212,120 (28,522 registers)
+cell area             17,880 um^2                      32,838 um^2
 ===================== ================================ ================================
 
 These are synthesis figures. The design has not been through place and
 route yet, so wire loads and buffering are estimates. ``ous_2r`` is a little
-more than twice ``ous_1r``, because it repeats the front end, the equalizer,
-the look-ahead delay width and the interpolator bank, and adds the joint
-equalizer, while the register file, the NCO, the slicer, the sync detector
-and the packer exist once.
+less than twice ``ous_1r``, because it repeats the front end, the
+equalizer with its LMS, the look-ahead delay width and the interpolator
+bank, adds the joint equalizer and the second reader's demodulator, and
+keeps one register file, NCO, slicer, sync detector and packer.
+
+The registers split as follows. The regressor history is the largest part
+of the LMS, and in ``ous_2r`` it is four beats longer (35 instead of 31)
+because the joint error comes three cycles later and an offset regressor
+reaches one beat further back. The synthesis drops the lanes of the
+oldest beat that no regressor reads.
+
+======================================= ============ ============
+registers                               ``ous_1r``   ``ous_2r``
+======================================= ============ ============
+acquisition (``ous_acq``)               5,037        6,809
+one equalizer with its LMS              4,283        4,493
+LMS of one equalizer (``ous_fse_lms``)  2,447        2,657
+regressor history of one equalizer      1,976        2,184
+joint equalizer (``ous_jeq``)                        1,208
+slot 0 positions delayed to the LMS                  100
+======================================= ============ ============
 
 Worst path of each unit
 -----------------------
@@ -50,110 +48,126 @@ Worst path of each unit
 A path is listed under the unit that holds its end register. Names are
 relative to the unit's instance unless they start in another unit. The
 figures come from the per-unit reports ``timing_<unit>.rpt`` that
-``make synth`` writes beside ``timing.rpt``. The synthesis script has no
-per-unit report for ``ous_acq``, so its row is the design's worst endpoint
-in ``timing.rpt``, which lies in that unit.
+``make synth`` writes beside ``timing.rpt``, which include the two LMS
+modules on their own.
 
-``make synth`` writes beside ``timing.rpt``. The look-ahead delay and the
-split of the interpolator into NCO, banks and index sequencer were read
-from the same netlist with the report restricted to their registers. The
-first table is ``ous_1r``.
+================ ====================================== ========================================= ====
+unit             start                                  end                                       ps
+================ ====================================== ========================================= ====
+``ous_ctl``      input ``apb_paddr[9]``                 ``u_regs.ctl_rdata_q[0]``                 607
+``ous_fe``       ``fe_gain_digits[0]``                  ``fe_data[8]``                            613
+``ous_fse``      ``fse_hist_s1[17]``                    ``g_lane[1].u_lane.fse_pair_s2[150]``     806
+``ous_fse_lms``  ``fse_lms_mu_s1[2]``                   ``fse_lms_x_neg_s2[8]``                   851
+``ous_acq``      ``u_block.bk_mb_i_s5[1]``              ``u_block.bk_prod_s6[4][30]``             189
+``ous_lad``      ``u_fse.g_lane[5].u_lane.fse_y[9]``    ``g_stage[0].g_data.data[59]``            2518
+``ous_itp``      ``u_lad.g_stage[19].ctrl[4]`` (hold)   ``u_nco.itp_carry[21]``                   239
+``ous_tl``       ``u_ted.tl_tap_sum_s2[16]``            ``u_ted.tl_sum_s3[24]``                   191
+``ous_tl_lms``   ``u_itp.u_seq.itp_sf[3]``              ``tl_err_neg_s1[3]``                      899
+``ous_sm``       ``u_tl.tl_sf[3]``                      ``sm_close_s1``                           794
+``ous_pck``      input ``axis_tready``                  ``u_fifo.u_side_ram.g_flop.rd_data_q[2]`` 1342
+================ ====================================== ========================================= ====
 
-================ ===================================== ========================================= ==========
-unit             start                                 end                                       slack (ps)
-================ ===================================== ========================================= ==========
-``ous_ctl``      input ``apb_paddr[0]``                ``u_regs.ctl_rdata_q[1]``                 1134
-``ous_fe``       ``fe_gain_digits[14]``                ``fe_data[0]``                            556
-``ous_fse``      ``fse_cur_s1[2]``                     ``g_lane[1].u_lane.fse_pair_s2[17]``      849
-``ous_acq``      ``u_block.bk_start_s6``               ``u_block.bk_d_im[39]``                   124
-``ous_lad``      ``u_fse.g_lane[5].u_lane.fse_y[9]``   ``g_stage[0].g_data.data[59]``            2496
-``ous_itp``      ``u_lad.g_stage[19].ctrl[4]`` (hold)  ``u_nco.itp_phase[1]``                    189
-``ous_tl``       ``u_ted.tl_tap_sum_s2[16]``           ``u_ted.tl_sum_s3[22]``                   198
-``ous_sm``       ``u_tl.tl_sf[3]``                     ``sm_close_s1``                           561
-``ous_pck``      input ``axis_tready``                 ``u_fifo.pck_bypass_side_q[10]``          1327
-================ ===================================== ========================================= ==========
+In ``ous_2r`` the per-unit reports give these worst endpoints. The
+interpolator row covers the NCO and both banks. The equalizer rows cover
+both readers, and their worst endpoints lie in reader 0, whose instance
+the names are relative to.
 
-The worst path of the acquisition unit is the accumulation of ``D``, a
-three-input add of 40 bits. Its CORDIC stages, each with two dependent
-add-subtracts, use parallel-prefix adders, because the synthesis tool
-builds a plain ``+`` as a ripple chain and two of those do not fit in a
-cycle. The detector sum of ``ous_tl`` takes the same kind of adder for the
-same reason. The worst path of the interpolator is still the NCO
-recurrence, which the hand-off left as it was: the jump goes through the
-adjustment register, and the step estimate through registered multiples.
+================ ========================================= =========================================== ====
+unit             start                                     end                                         ps
+================ ========================================= =========================================== ====
+``ous_ctl``      input ``apb_paddr[8]``                    ``u_regs.ctl_rdata_q[9]``                   765
+``ous_fe``       ``fe_gain_digits[0]``                     ``fe_data[3]``                              664
+``ous_fse``      ``fse_cur_s1[41]``                        ``g_lane[6].u_lane.fse_pair_s2[17]``        817
+``ous_fse_lms``  ``fse_lms_flip``                          ``fse_lms_acc[78]``                         973
+``ous_acq``      ``g_reader[0].u_fse.fse_sf_line[11]``     ``u_demod.dm_pos_next[8][39]``              50
+``ous_lad``      reader 1, ``fse_y[8]`` of lane 7          ``g_stage[0].g_data.data[158]``             2553
+``ous_itp``      ``u_nco.itp_phase[2]``                    ``u_nco.itp_lane_s1[18]``                   189
+``ous_jeq``      ``jeq_digits_q[80]``                      ``jeq_part_s1[262]``                        637
+``ous_tl``       ``u_ted.tl_sum_s3[28]``                   ``u_filter.tl_loop_adj[1]``                 107
+``ous_tl_lms``   ``g_joint.u_jeq.jeq_sf[0]``               ``tl_err_neg_s1[2]``                        786
+``ous_sm``       ``u_tl.tl_sf[3]``                         ``sm_close_s1``                             627
+``ous_pck``      input ``axis_tready``                     ``u_fifo.u_side_ram.g_flop.rd_data_q[6]``   1260
+================ ========================================= =========================================== ====
+
+Acquisition
+-----------
+
+Acquisition holds the least margin in both tops, and ``ous_2r`` first
+missed the clock in five of its paths. We rebuilt each of them without
+moving any result of the unit by a cycle:
+
+- The combination of the readers through the joint taps' response (stage
+  J) missed by 370 ps. It now takes the response as registered Booth
+  digits, loaded outside a sector and held from the start beat on, and
+  adds every Booth row of its four products in one carry-save tree with a
+  parallel-prefix add.
+- The partial products of ``P_s R`` missed by 150 ps, behind the NCO
+  register of ``P_s`` and its fan-out. The multiples 0 to 7 of ``R`` are
+  now registered, and each partial product selects three of them with
+  slices of ``P_s`` and adds them with one carry-save level and a
+  parallel-prefix add.
+- The offset term of the second reader's demodulator angle missed by
+  56 ps. ``(o_r R) >>> 6`` is now registered like the lane multiples of
+  ``R``, so both are taken from the fields of cycle ``s + 5``.
+- The lag products of S5 and the block sums of S4 missed by 30 to 40 ps.
+  S5 now registers the eight products alone, and S6 adds them into ``D``
+  in carry-save form with one parallel-prefix add. The block sum of S4,
+  40 bits wide with two readers, uses a parallel-prefix add as well.
+
+The worst path of ``ous_2r`` is now the lane positions of the
+demodulator, which start from the start-beat select, and in ``ous_1r`` the
+lag products of S5.
 
 Equalizer and LMS
 -----------------
 
 The equalizer's worst path is the first product stage of the FIR. The LMS
-paths, read from the same netlist with the report restricted to their
-registers, have plenty of margin. The worst is the tap update in
-``u_lms`` (``fse_lms_err_s2`` to ``fse_lms_acc``, 970 ps), and the
-regressor stage, where one 9 x 7-bit product and an add share a cycle, has
-more. The error sign in ``ous_tl_lms`` has 920 ps and the snapshot
-registers in ``ous_ctl_snap`` 1417 ps.
+paths have plenty of margin in both tops: the regressor stage, where one
+9 x 7-bit product and an add share a cycle, and the tap update, which in
+``ous_2r`` starts from the captured sign of the centre joint tap. The
+error sign in ``ous_tl_lms`` has more than 780 ps in both tops. The
+per-reader positions of slot 0 add 100 plain registers in ``ous_2r`` and
+no logic worth a path.
 
-Synthesized alone (``make synth-unit UNIT=ous_fse``) the equalizer has
-29,981 cells, 4,283 of them registers, of which the regressor history holds
-1,984 and the accumulators 256. That run meets the clock by its layout
-estimate (62 ps), but its timing report shows -19 ps on the FIR product
-stage (``fse_hist_s1`` to ``fse_pair_s2``), a path between registers that
-has 631 ps in the run of the whole block. The figures of ``make synth``
-above are the ones that count for ``ous_1r``.
+The joint equalizer forms 70 products of ten bits by ten in its first two
+cycles. It met 3.0 ns only once the taps were kept as registered Booth
+digits and no select stood in front of the products (its design note
+gives the steps), and it has 637 ps to spare.
 
-In ``ous_2r`` the per-unit reports give these worst endpoints. The
-interpolator row covers the NCO and both banks.
-
-================ ============================================================= ==========
-unit             end                                                           slack (ps)
-================ ============================================================= ==========
-``ous_ctl``      ``u_regs.ctl_rdata_q[24]``                                    1176
-``ous_fe``       ``g_reader[1].u_fe.fe_data[3]``                               686
-``ous_fse``      ``g_reader[0].u_fse.g_lane[1].u_lane.fse_pair_s2[150]``       797
-``ous_lad``      ``g_stage[19].ctrl[0]``                                       2652
-``ous_itp``      ``g_reader[0].u_bank.g_lane[4].u_farrow.itp_c3_s2[11]``       250
-``ous_jeq``      ``u_jeq.jeq_part_s1[310]``                                    573
-``ous_tl``       ``u_ted.tl_sum_s3[23]``                                       145
-``ous_sm``       ``sm_close_s1``                                               707
-``ous_pck``      ``u_fifo.pck_bypass_side_q[16]``                              1067
-================ ============================================================= ==========
-
-The worst path of the timing detector is its final add of the tap
-products. In the front end it is the gain multiply, which starts from the
-Booth digits of the gain that are registered beside the gain accumulator.
-The interpolator bank is limited by the sum of the three Farrow products,
-because its last stage reduces ``683 T``, the rounding half and ``x`` in
-carry-save form before a single carry-select add. In ``ous_2r`` the bank's
-first stage is longer, because the reader offset selects the window and
-adds its fraction to ``mu`` ahead of the Farrow coefficients, and that path
-from ``offset_q`` is the worst of the interpolator with 250 ps to spare.
-
-The joint equalizer of ``ous_2r`` forms 70 products of ten bits by ten in
-its first two cycles. It met 3.0 ns only once the taps were kept as
-registered Booth digits and no select stood in front of the products (the
-unit's design note gives the steps), and it now has 573 ps to spare.
-
-NCO recurrence
---------------
+NCO recurrence and the timing loop
+----------------------------------
 
 The NCO is the only place where a result must be ready for the next beat in
 one cycle. We compute the instants for both the zone step and ``S``, and the
 candidates ``V_j`` and ``W_j`` with carry-select adds, so the start, active
 and count decode only picks among finished sums at the end. The hold flag is
 the one select ahead of the adders, because an adjustment that fails the
-epoch test is already zeroed when it arrives.
+epoch test is already zeroed when it arrives. Its worst path has 239 ps in
+``ous_1r`` and 189 ps in ``ous_2r``.
 
-The timing loop around it has a budget of several cycles. An interpolator
-output reaches the NCO 5 cycles later, and the result for an NCO beat is
-used 9 cycles after it (``make test-top`` measures both). In ``ous_2r`` the
-joint equalizer adds 3 cycles, so the figures are 8 and 12
-(``make test-top-2r``).
+The loop around it is counted in cycles:
+
+=============================== ============ ============ =========
+path                            ``ous_1r``   ``ous_2r``   allowed
+=============================== ============ ============ =========
+interpolator output to NCO      5            8            10
+NCO to NCO                      9            12
+=============================== ============ ============ =========
+
+The joint equalizer's three cycles are the only difference. Acquisition,
+with the extra combining stage of ``ous_2r``, and the LMS adaptation lie
+outside the loop. ``make test-top`` measures the ``ous_1r`` figures
+(``loop_latency``), and the ``ous_2r`` ones follow from the pipeline table
+of the datapath specification.
 
 Margins from one build to the next
 ----------------------------------
 
 A rebuild after an edit elsewhere in the design can move these slacks by
 about 100 ps, because synthesis recovers area wherever its own estimate
-shows spare time. The accumulation of ``D``, the CORDIC stages of
-acquisition, the timing detector and the NCO recurrence have the least
-margin, so check them first after a change.
+shows spare time. The lag products of S5, for example, moved from +22 to
+-16 ps in ``ous_1r`` between two builds with no change to their own logic,
+which is why they were rebuilt. The demodulator
+positions and the lag products of acquisition, the timing detector and
+loop filter, and the NCO recurrence have the least margin, so check them
+first after a change.

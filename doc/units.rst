@@ -76,13 +76,16 @@ fe_hold_event       out 1    pulse: hold on an active beat
 ous_fse (one per reader)
 ------------------------
 
+Parameter ``READERS`` (1 or 2).
+
 =================== === ==== ============================================
 fe_data/sf/hold     in       FE output
 cfg_fse_taps        in  160  tap m in [10m+9:10m]
 cfg_fse_ctrl        in  32   zone word FSE_CTRL
-tl_lms_valid        in  1    update from beat b, in cycle b+33
+cfg_fse_flip        in  1    sign of the reader's centre joint tap
+tl_lms_valid        in  1    update from beat b, in cycle b+33 (b+36)
 tl_lms_err_neg      in  1    error of its slot 0 is negative
-tl_lms_lane         in  3    lane of its slot 0
+tl_lms_lane         in  3/4  lane of its slot 0 (plus 2 with two readers)
 tl_lms_mu           in  6    mu of its slot 0
 fse_data            out 80   8 x 10-bit output of beat b in cycle b+7
 fse_sf, fse_hold    out 4, 1
@@ -92,6 +95,8 @@ fse_end             out 1    end flag of the beat in the first FIR stage
 
 The LMS inputs of beat ``b`` arrive in cycle ``b + 33``. Its update is
 written at the end of cycle ``b + 35`` and first used for beat ``b + 32``.
+With ``READERS = 2`` every one of these is three cycles later, and the
+update is first used for beat ``b + 35``.
 The design note ``units/ous_fse.rst`` explains the filter and the
 adaptation.
 ous_acq
@@ -159,6 +164,8 @@ itp_slot_cnt        out 3       n, 0 on beats that are not active
 itp_slot_data       out 70R     7 x 10-bit interpolated samples
 itp_slot_lane       out 21      7 x 3-bit lane
 itp_slot_mu         out 42      7 x 6-bit mu
+itp_slot_pos        out 10R     per reader, slot 0's lane plus 2 and mu
+                                after the offset
 itp_bidx            out 16      baud index of slot 0
 itp_sidx            out 16      sample index of lane 0
 itp_epoch           out 4

@@ -45,9 +45,14 @@ module ous_acq_block #(
   localparam integer PH = OUS_ACQ_PH_W;
   localparam integer RESP_W = OUS_TAP_W + 2;
   localparam integer CG_W = GW + RESP_W + 1;
+  localparam integer RESPONSES = 6;
+  localparam integer DIGITS = RESP_W / 2;
+  localparam integer DIGIT_W = 3 * DIGITS;
+  localparam integer TERMS = 4;
+  localparam integer ROWS = TERMS * (DIGITS + 1);
   localparam integer IN_W = (READERS == 2) ? CG_W : GW;
   localparam integer ACC_W = (READERS == 2) ? CG_W + 7 : OUS_ACQ_SUM_W;
-  localparam integer SHIFT_BASE = (READERS == 2) ? 13 : 4;
+  localparam integer SHIFT_BASE = (READERS == 2) ? 12 : 4;
   localparam integer HIST = 16;
   localparam integer PROD_W = 2 * PH + 1;
   localparam integer DW = OUS_ACQ_D_W;
@@ -101,6 +106,125 @@ module ous_acq_block #(
     end
   endfunction
 
+  // Radix-4 Booth digits {neg, two, one} of a response value
+  function [DIGIT_W-1:0] booth;
+    input [RESP_W-1:0] value;
+    integer digit;
+    reg high;
+    reg middle;
+    reg low;
+    begin
+      for (digit = 0; digit < DIGITS; digit = digit + 1) begin
+        high = value[2*digit+1];
+        middle = value[2*digit];
+        low = (digit == 0) ? 1'b0 : value[2*digit-1];
+        booth[3*digit] = middle ^ low;
+        booth[3*digit+1] = (high & ~middle & ~low) | (~high & middle & low);
+        booth[3*digit+2] = high & ~(middle & low);
+      end
+    end
+  endfunction
+
+  // Add with a parallel-prefix carry
+  function [CG_W-1:0] prefix_add;
+    input [CG_W-1:0] a;
+    input [CG_W-1:0] b;
+    reg [CG_W-1:0] propagate;
+    reg [CG_W-1:0] gen;
+    reg [CG_W-1:0] gen_next;
+    reg [CG_W-1:0] prop;
+    reg [CG_W-1:0] prop_next;
+    integer bit_index;
+    integer span;
+    begin
+      propagate = a ^ b;
+      gen = a & b;
+      prop = propagate;
+      for (span = 1; span < CG_W; span = span * 2) begin
+        gen_next  = gen;
+        prop_next = prop;
+        for (bit_index = span; bit_index < CG_W; bit_index = bit_index + 1) begin
+          gen_next[bit_index]  = gen[bit_index] | (prop[bit_index] & gen[bit_index-span]);
+          prop_next[bit_index] = prop[bit_index] & prop[bit_index-span];
+        end
+        gen  = gen_next;
+        prop = prop_next;
+      end
+      prefix_add = propagate ^ {gen[CG_W-2:0], 1'b0};
+    end
+  endfunction
+
+  // Block sum of S4 with a parallel-prefix carry. It is 40 bits wide with
+  // two readers, and as a ripple chain it left no time for the scaling.
+  function [ACC_W-1:0] acc_add;
+    input [ACC_W-1:0] a;
+    input [ACC_W-1:0] b;
+    reg [ACC_W-1:0] propagate;
+    reg [ACC_W-1:0] gen;
+    reg [ACC_W-1:0] gen_next;
+    reg [ACC_W-1:0] prop;
+    reg [ACC_W-1:0] prop_next;
+    integer bit_index;
+    integer span;
+    begin
+      propagate = a ^ b;
+      gen = a & b;
+      prop = propagate;
+      for (span = 1; span < ACC_W; span = span * 2) begin
+        gen_next  = gen;
+        prop_next = prop;
+        for (bit_index = span; bit_index < ACC_W; bit_index = bit_index + 1) begin
+          gen_next[bit_index]  = gen[bit_index] | (prop[bit_index] & gen[bit_index-span]);
+          prop_next[bit_index] = prop[bit_index] & prop[bit_index-span];
+        end
+        gen  = gen_next;
+        prop = prop_next;
+      end
+      acc_add = propagate ^ {gen[ACC_W-2:0], 1'b0};
+    end
+  endfunction
+
+  // One carry-save level, sum in the low half and carry in the high half
+  function [2*DW-1:0] csa;
+    input [DW-1:0] a;
+    input [DW-1:0] b;
+    input [DW-1:0] c;
+    reg [DW-2:0] carry;
+    begin
+      carry = (a[DW-2:0] & b[DW-2:0]) | (a[DW-2:0] & c[DW-2:0]) | (b[DW-2:0] & c[DW-2:0]);
+      csa   = {carry, 1'b0, a ^ b ^ c};
+    end
+  endfunction
+
+  // Accumulation of D with a parallel-prefix carry
+  function [DW-1:0] d_add;
+    input [DW-1:0] a;
+    input [DW-1:0] b;
+    reg [DW-1:0] propagate;
+    reg [DW-1:0] gen;
+    reg [DW-1:0] gen_next;
+    reg [DW-1:0] prop;
+    reg [DW-1:0] prop_next;
+    integer bit_index;
+    integer span;
+    begin
+      propagate = a ^ b;
+      gen = a & b;
+      prop = propagate;
+      for (span = 1; span < DW; span = span * 2) begin
+        gen_next  = gen;
+        prop_next = prop;
+        for (bit_index = span; bit_index < DW; bit_index = bit_index + 1) begin
+          gen_next[bit_index]  = gen[bit_index] | (prop[bit_index] & gen[bit_index-span]);
+          prop_next[bit_index] = prop[bit_index] & prop[bit_index-span];
+        end
+        gen  = gen_next;
+        prop = prop_next;
+      end
+      d_add = propagate ^ {gen[DW-2:0], 1'b0};
+    end
+  endfunction
+
   // Group sums of the block stage, combined across readers where needed
   wire [OUS_SF_W-1:0] bk_sf_in;
   wire bk_hold_in;
@@ -115,15 +239,22 @@ module ous_acq_block #(
 
   generate
     if (READERS == 2) begin : g_joint
-      // Response of each reader's joint taps at a quarter turn per baud,
-      // captured when the start beat reaches this stage
+      // Response of each reader's joint taps at a quarter turn per baud.
+      // We load it on every beat outside a sector and hold it from the start
+      // beat on, so the products never wait on a start select. The capture
+      // lock keeps the staging steady from the rise, so the value loaded
+      // before the start beat is the one staged at the rise.
       wire start = dm_sf[OUS_SF_START] & ~dm_sf[OUS_SF_ZERR];
+      wire stop = dm_sf[OUS_SF_END];
+      reg open_q;
+      wire load = ~start & (~open_q | stop);
       wire signed [RESP_W-1:0] tap[0:9];
-      wire signed [RESP_W-1:0] resp_re_cfg[0:1];
-      wire signed [RESP_W-1:0] resp_im_cfg[0:1];
-      reg signed [RESP_W-1:0] resp_re_q[0:1];
-      reg signed [RESP_W-1:0] resp_im_q[0:1];
+      wire [RESP_W-1:0] resp_cfg[0:RESPONSES-1];
+      reg [DIGIT_W-1:0] resp_digits_q[0:RESPONSES-1];
       genvar tap_index;
+      genvar part;
+      genvar term;
+      genvar digit;
       integer r;
 
       // tap[5 r + m + 2] is tap m of reader r
@@ -134,30 +265,38 @@ module ous_acq_block #(
         };
       end
 
+      // Real part, imaginary part and its negation for each reader
       for (tap_index = 0; tap_index < 2; tap_index = tap_index + 1) begin : g_resp
-        assign resp_re_cfg[tap_index] = tap[5*tap_index+2] - tap[5*tap_index] - tap[5*tap_index+4];
-        assign resp_im_cfg[tap_index] = tap[5*tap_index+1] - tap[5*tap_index+3];
+        wire signed [RESP_W-1:0] re = tap[5*tap_index+2] - tap[5*tap_index] - tap[5*tap_index+4];
+        wire signed [RESP_W-1:0] im = tap[5*tap_index+1] - tap[5*tap_index+3];
+
+        assign resp_cfg[3*tap_index]   = re;
+        assign resp_cfg[3*tap_index+1] = im;
+        assign resp_cfg[3*tap_index+2] = -im;
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          for (r = 0; r < 2; r = r + 1) begin
-            resp_re_q[r] <= {RESP_W{1'b0}};
-            resp_im_q[r] <= {RESP_W{1'b0}};
-          end
+          open_q <= 1'b0;
         end else if (start) begin
-          for (r = 0; r < 2; r = r + 1) begin
-            resp_re_q[r] <= resp_re_cfg[r];
-            resp_im_q[r] <= resp_im_cfg[r];
-          end
+          open_q <= 1'b1;
+        end else if (stop) begin
+          open_q <= 1'b0;
         end
       end
 
-      // The start beat itself uses the fields it captures
-      wire signed [RESP_W-1:0] use_re0 = start ? resp_re_cfg[0] : resp_re_q[0];
-      wire signed [RESP_W-1:0] use_re1 = start ? resp_re_cfg[1] : resp_re_q[1];
-      wire signed [RESP_W-1:0] use_im0 = start ? resp_im_cfg[0] : resp_im_q[0];
-      wire signed [RESP_W-1:0] use_im1 = start ? resp_im_cfg[1] : resp_im_q[1];
+      // Kept as radix-4 Booth digits, so the products start from registers
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (r = 0; r < RESPONSES; r = r + 1) begin
+            resp_digits_q[r] <= {DIGIT_W{1'b0}};
+          end
+        end else if (load) begin
+          for (r = 0; r < RESPONSES; r = r + 1) begin
+            resp_digits_q[r] <= booth(resp_cfg[r]);
+          end
+        end
+      end
 
       reg [OUS_SF_W-1:0] sf_j;
       reg hold_j;
@@ -181,21 +320,62 @@ module ous_acq_block #(
         end
       end
 
+      // Both parts of H_0 S(0) + H_1 S(1) for each group. Every Booth row of
+      // the four products of a part goes into one carry-save tree, which
+      // ends in a parallel-prefix add, because four multipliers with ripple
+      // adds after them do not fit in the cycle.
       for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-        wire signed [  GW-1:0] i0 = dm_sum_i[GW*group+:GW];
-        wire signed [  GW-1:0] q0 = dm_sum_q[GW*group+:GW];
-        wire signed [  GW-1:0] i1 = dm_sum_i[GW*(GROUPS+group)+:GW];
-        wire signed [  GW-1:0] q1 = dm_sum_q[GW*(GROUPS+group)+:GW];
-        reg signed  [CG_W-1:0] comb_i;
-        reg signed  [CG_W-1:0] comb_q;
+        wire [GW-1:0] i0 = dm_sum_i[GW*group+:GW];
+        wire [GW-1:0] q0 = dm_sum_q[GW*group+:GW];
+        wire [GW-1:0] i1 = dm_sum_i[GW*(GROUPS+group)+:GW];
+        wire [GW-1:0] q1 = dm_sum_q[GW*(GROUPS+group)+:GW];
+        wire [TERMS*GW-1:0] samples_i = {q1, i1, q0, i0};
+        wire [TERMS*GW-1:0] samples_q = {i1, q1, i0, q0};
 
-        always @(posedge clk) begin
-          comb_i <= use_re0 * i0 - use_im0 * q0 + use_re1 * i1 - use_im1 * q1;
-          comb_q <= use_re0 * q0 + use_im0 * i0 + use_re1 * q1 + use_im1 * i1;
+        for (part = 0; part < 2; part = part + 1) begin : g_part
+          wire [ROWS*CG_W-1:0] rows;
+          wire [2*CG_W-1:0] pair;
+          reg [CG_W-1:0] total;
+
+          // I: re0 i0 - im0 q0 + re1 i1 - im1 q1, Q: re0 q0 + im0 i0 + re1 q1 + im1 i1
+          for (term = 0; term < TERMS; term = term + 1) begin : g_term
+            localparam integer RESP = 3 * (term / 2) + ((term % 2 == 0) ? 0 : (part == 0) ? 2 : 1);
+            wire [  GW-1:0] sample = (part == 0) ? samples_i[term*GW+:GW] : samples_q[term*GW+:GW];
+            wire [CG_W-1:0] once = {{(CG_W - GW) {sample[GW-1]}}, sample};
+            wire [CG_W-1:0] twice = once << 1;
+            wire [CG_W-1:0] correction;
+
+            for (digit = 0; digit < DIGITS; digit = digit + 1) begin : g_digit
+              wire one = resp_digits_q[RESP][3*digit];
+              wire two = resp_digits_q[RESP][3*digit+1];
+              wire neg = resp_digits_q[RESP][3*digit+2];
+              wire [CG_W-1:0] magnitude = ({CG_W{one}} & once) | ({CG_W{two}} & twice);
+              wire [CG_W-1:0] signed_row = {CG_W{neg}} ^ magnitude;
+
+              assign rows[(term*(DIGITS+1)+digit)*CG_W+:CG_W] = signed_row << (2 * digit);
+              assign correction[2*digit+:2] = {1'b0, neg};
+            end
+
+            assign correction[CG_W-1:2*DIGITS] = {(CG_W - 2 * DIGITS) {1'b0}};
+            assign rows[(term*(DIGITS+1)+DIGITS)*CG_W+:CG_W] = correction;
+          end
+
+          ous_tl_csa #(
+              .OPERANDS(ROWS),
+              .WIDTH   (CG_W),
+              .RESULTS (2)
+          ) u_sum (
+              .operands(rows),
+              .total   (pair)
+          );
+
+          always @(posedge clk) begin
+            total <= prefix_add(pair[0+:CG_W], pair[CG_W+:CG_W]);
+          end
         end
 
-        assign bk_group_i[group] = comb_i;
-        assign bk_group_q[group] = comb_q;
+        assign bk_group_i[group] = g_part[0].total;
+        assign bk_group_q[group] = g_part[1].total;
       end
 
       assign bk_sf_in = sf_j;
@@ -259,8 +439,8 @@ module ous_acq_block #(
   wire [ACC_W-1:0] bk_g1_q = {{(ACC_W - IN_W) {bk_group_q[1][IN_W-1]}}, bk_group_q[1]};
   wire [ACC_W-1:0] bk_g2_i = {{(ACC_W - IN_W) {bk_group_i[2][IN_W-1]}}, bk_group_i[2]};
   wire [ACC_W-1:0] bk_g2_q = {{(ACC_W - IN_W) {bk_group_q[2][IN_W-1]}}, bk_group_q[2]};
-  wire [ACC_W-1:0] bk_sum0_i = (bk_cont ? bk_acc_i : {ACC_W{1'b0}}) + bk_g0_i;
-  wire [ACC_W-1:0] bk_sum0_q = (bk_cont ? bk_acc_q : {ACC_W{1'b0}}) + bk_g0_q;
+  wire [ACC_W-1:0] bk_sum0_i = acc_add(bk_cont ? bk_acc_i : {ACC_W{1'b0}}, bk_g0_i);
+  wire [ACC_W-1:0] bk_sum0_q = acc_add(bk_cont ? bk_acc_q : {ACC_W{1'b0}}, bk_g0_q);
   wire bk_hold0 = bk_hold_in | (bk_cont & bk_acc_hold);
 
   wire bk_emit_a = bk_present_in[0] & bk_ends_in[0];
@@ -401,10 +581,14 @@ module ous_acq_block #(
   wire signed [PH-1:0] s_maq = bk_ma_q_s5;
   wire signed [PH-1:0] s_mbi = bk_mb_i_s5;
   wire signed [PH-1:0] s_mbq = bk_mb_q_s5;
-  wire signed [PROD_W-1:0] bk_re_a = s_ai * s_mai + s_aq * s_maq;
-  wire signed [PROD_W-1:0] bk_im_a = s_aq * s_mai - s_ai * s_maq;
-  wire signed [PROD_W-1:0] bk_re_b = s_bi * s_mbi + s_bq * s_mbq;
-  wire signed [PROD_W-1:0] bk_im_b = s_bq * s_mbi - s_bi * s_mbq;
+  wire signed [PROD_W-1:0] bk_ai_mai = s_ai * s_mai;
+  wire signed [PROD_W-1:0] bk_aq_maq = s_aq * s_maq;
+  wire signed [PROD_W-1:0] bk_aq_mai = s_aq * s_mai;
+  wire signed [PROD_W-1:0] bk_ai_maq = s_ai * s_maq;
+  wire signed [PROD_W-1:0] bk_bi_mbi = s_bi * s_mbi;
+  wire signed [PROD_W-1:0] bk_bq_mbq = s_bq * s_mbq;
+  wire signed [PROD_W-1:0] bk_bq_mbi = s_bq * s_mbi;
+  wire signed [PROD_W-1:0] bk_bi_mbq = s_bi * s_mbq;
 
   reg bk_done;
   reg [PAIR_W-1:0] bk_count;
@@ -457,11 +641,9 @@ module ous_acq_block #(
     end
   end
 
-  // S5 registers of the lag products
-  reg [PROD_W-1:0] bk_re_a_s6;
-  reg [PROD_W-1:0] bk_im_a_s6;
-  reg [PROD_W-1:0] bk_re_b_s6;
-  reg [PROD_W-1:0] bk_im_b_s6;
+  // S5 registers of the lag products. The sums of their pairs wait for S6,
+  // because a multiplier and an add after it did not fit in the cycle.
+  reg [PROD_W-1:0] bk_prod_s6[0:7];
   reg bk_use_a_s6;
   reg bk_use_b_s6;
   reg bk_start_s6;
@@ -482,23 +664,41 @@ module ous_acq_block #(
   end
 
   always @(posedge clk) begin
-    bk_re_a_s6 <= bk_re_a;
-    bk_im_a_s6 <= bk_im_a;
-    bk_re_b_s6 <= bk_re_b;
-    bk_im_b_s6 <= bk_im_b;
+    bk_prod_s6[0] <= bk_ai_mai;
+    bk_prod_s6[1] <= bk_aq_maq;
+    bk_prod_s6[2] <= bk_aq_mai;
+    bk_prod_s6[3] <= bk_ai_maq;
+    bk_prod_s6[4] <= bk_bi_mbi;
+    bk_prod_s6[5] <= bk_bq_mbq;
+    bk_prod_s6[6] <= bk_bq_mbi;
+    bk_prod_s6[7] <= bk_bi_mbq;
   end
 
-  // S6: accumulate D
+  // S6: accumulate D. Each part is D and four products, the subtracted ones
+  // inverted with their plus ones in a small word, in carry-save form ahead
+  // of one parallel-prefix add.
   wire [DW-1:0] bk_d_re_live = bk_start_s6 ? {DW{1'b0}} : bk_d_re;
   wire [DW-1:0] bk_d_im_live = bk_start_s6 ? {DW{1'b0}} : bk_d_im;
-  wire [DW-1:0] bk_add_re_a = bk_use_a_s6 ? {{(DW - PROD_W) {bk_re_a_s6[PROD_W-1]}}, bk_re_a_s6} :
-      {DW{1'b0}};
-  wire [DW-1:0] bk_add_im_a = bk_use_a_s6 ? {{(DW - PROD_W) {bk_im_a_s6[PROD_W-1]}}, bk_im_a_s6} :
-      {DW{1'b0}};
-  wire [DW-1:0] bk_add_re_b = bk_use_b_s6 ? {{(DW - PROD_W) {bk_re_b_s6[PROD_W-1]}}, bk_re_b_s6} :
-      {DW{1'b0}};
-  wire [DW-1:0] bk_add_im_b = bk_use_b_s6 ? {{(DW - PROD_W) {bk_im_b_s6[PROD_W-1]}}, bk_im_b_s6} :
-      {DW{1'b0}};
+  wire [DW-1:0] bk_term[0:7];
+  wire [DW-1:0] bk_ones = {{(DW - 2) {1'b0}}, bk_use_a_s6 & bk_use_b_s6, bk_use_a_s6 ^ bk_use_b_s6};
+
+  generate
+    for (group = 0; group < 8; group = group + 1) begin : g_term
+      wire use_pair = (group < 4) ? bk_use_a_s6 : bk_use_b_s6;
+      wire invert = (group % 4) == 3;
+      wire [DW-1:0] wide = {{(DW - PROD_W) {bk_prod_s6[group][PROD_W-1]}}, bk_prod_s6[group]};
+
+      assign bk_term[group] = use_pair ? (invert ? ~wide : wide) : {DW{1'b0}};
+    end
+  endgenerate
+
+  wire [2*DW-1:0] bk_re_cs1 = csa(bk_d_re_live, bk_term[0], bk_term[1]);
+  wire [2*DW-1:0] bk_re_cs2 = csa(bk_re_cs1[0+:DW], bk_re_cs1[DW+:DW], bk_term[4]);
+  wire [2*DW-1:0] bk_re_cs3 = csa(bk_re_cs2[0+:DW], bk_re_cs2[DW+:DW], bk_term[5]);
+  wire [2*DW-1:0] bk_im_cs1 = csa(bk_d_im_live, bk_term[2], bk_term[3]);
+  wire [2*DW-1:0] bk_im_cs2 = csa(bk_term[6], bk_term[7], bk_ones);
+  wire [2*DW-1:0] bk_im_cs3 = csa(bk_im_cs1[0+:DW], bk_im_cs1[DW+:DW], bk_im_cs2[0+:DW]);
+  wire [2*DW-1:0] bk_im_cs4 = csa(bk_im_cs3[0+:DW], bk_im_cs3[DW+:DW], bk_im_cs2[DW+:DW]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,8 +707,8 @@ module ous_acq_block #(
       bk_d_im <= {DW{1'b0}};
     end else begin
       bk_d_valid <= bk_done_s6;
-      bk_d_re <= bk_d_re_live + bk_add_re_a + bk_add_re_b;
-      bk_d_im <= bk_d_im_live + bk_add_im_a + bk_add_im_b;
+      bk_d_re <= d_add(bk_re_cs3[0+:DW], bk_re_cs3[DW+:DW]);
+      bk_d_im <= d_add(bk_im_cs4[0+:DW], bk_im_cs4[DW+:DW]);
     end
   end
 

@@ -130,17 +130,20 @@ module ous_acq_demod #(
         end
       end else begin : g_offset
         // U_r = (o_r R) >>> 6, taken off the lane multiples of R, and the
-        // positions modulo four bauds kept a beat ahead as for reader 0
+        // positions modulo four bauds kept a beat ahead as for reader 0.
+        // U_r is registered like the multiples, so both come from the fields
+        // of cycle s + 5.
         wire signed [OUS_ZF_OFS_W-1:0] offset = cfg_offset[OUS_ZF_OFS_W*reader+:OUS_ZF_OFS_W];
         /* verilator lint_off UNUSEDSIGNAL */
         // The angle needs the offset modulo four bauds only
         wire signed [OUS_RSTEP_W+OUS_ZF_OFS_W:0] offset_prod = offset * $signed({1'b0, cfg_rstep});
         /* verilator lint_on UNUSEDSIGNAL */
-        wire [OFS_W-1:0] offset_pos = offset_prod[6+:OFS_W];
+        reg [OFS_W-1:0] offset_pos;
         reg [OFS_W-1:0] lane_cfg[0:OUS_LANES-1];
         reg [OFS_W-1:0] lane_next[0:OUS_LANES-1];
 
         always @(posedge clk) begin
+          offset_pos <= offset_prod[6+:OFS_W];
           for (j = 0; j < OUS_LANES; j = j + 1) begin
             lane_cfg[j] <= dm_rmul_cfg[j][OFS_W-1:0] - offset_pos;
           end

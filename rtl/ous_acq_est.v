@@ -57,6 +57,7 @@ module ous_acq_est (
   localparam integer LOW_W = 10;
   localparam integer STEP_PROD_W = OUS_STEP_W + RW + 1;
   localparam integer US_PROD_W = OUS_PHASE_W + OUS_RSTEP_W;
+  localparam integer US_PART_W = OUS_PHASE_W + OUS_RSTEP_W / 3;
   localparam [STEP_PROD_W-1:0] STEP_ROUND = 1 << 23;
   localparam [TERM_W-1:0] PHASE_ROUND = 1 << 15;
   localparam [UBAR_W-1:0] UBAR_ONE = 1;
@@ -96,6 +97,44 @@ module ous_acq_est (
   output reg [PAIR_W-1:0] est_pairs;
 
   integer j;
+
+  // Three-operand add of a partial product: one carry-save level and a
+  // parallel-prefix carry, because a plain + here becomes a ripple chain
+  function [US_PART_W-1:0] add3;
+    input [US_PART_W-1:0] a;
+    input [US_PART_W-1:0] b;
+    input [US_PART_W-1:0] c;
+    reg [US_PART_W-1:0] x;
+    reg [US_PART_W-1:0] y;
+    reg [US_PART_W-1:0] gen;
+    reg [US_PART_W-1:0] prop;
+    reg [US_PART_W-1:0] gen_next;
+    reg [US_PART_W-1:0] prop_next;
+    integer bit_index;
+    integer span;
+    begin
+      x = a ^ b ^ c;
+      y = {
+        (a[US_PART_W-2:0] & b[US_PART_W-2:0]) |
+           (a[US_PART_W-2:0] & c[US_PART_W-2:0]) |
+           (b[US_PART_W-2:0] & c[US_PART_W-2:0]),
+        1'b0
+      };
+      gen = x & y;
+      prop = x ^ y;
+      for (span = 1; span < US_PART_W; span = span * 2) begin
+        gen_next  = gen;
+        prop_next = prop;
+        for (bit_index = span; bit_index < US_PART_W; bit_index = bit_index + 1) begin
+          gen_next[bit_index]  = gen[bit_index] | (prop[bit_index] & gen[bit_index-span]);
+          prop_next[bit_index] = prop[bit_index] & prop[bit_index-span];
+        end
+        gen  = gen_next;
+        prop = prop_next;
+      end
+      add3 = x ^ y ^ {gen[US_PART_W-2:0], 1'b0};
+    end
+  endfunction
 
   // round(2^16 / L), L = 1 .. 15
   function [RN_W-1:0] lag_recip;
@@ -497,10 +536,46 @@ module ous_acq_est (
   assign est_rate_x = {est_rate_mul[4], est_rate_mul[3], est_rate_mul[2], est_rate_mul[1]};
 
   // Start-phase terms us16 and r us8, with us = P_s R from three partial
-  // products. P_s is steady from cycle s + 28.
-  localparam integer THIRD_R = OUS_RSTEP_W / 3;
-  reg [OUS_PHASE_W+THIRD_R-1:0] est_us_part[0:2];
+  // products. P_s is steady from cycle s + 28. R is steady long before, so
+  // we keep its multiples 0 to 7 in registers, and each partial product
+  // takes three of them, selected by 3-bit slices of P_s, with no multiplier
+  // in front of its add. The NCO register of P_s has a large fan-out, and a
+  // 25 x 8 multiply behind it missed the cycle.
+  localparam integer MULT_W = OUS_RSTEP_W + 3;
+  localparam integer SLICES = 9;
+  localparam integer PS_W = 3 * SLICES;
+
+  reg [MULT_W-1:0] est_r_mult[0:7];
+  wire [MULT_W-1:0] est_r_one = {3'b000, est_rstep};
+
+  always @(posedge clk) begin
+    est_r_mult[0] <= {MULT_W{1'b0}};
+    est_r_mult[1] <= est_r_one;
+    est_r_mult[2] <= est_r_one << 1;
+    est_r_mult[3] <= est_r_one + (est_r_one << 1);
+    est_r_mult[4] <= est_r_one << 2;
+    est_r_mult[5] <= est_r_one + (est_r_one << 2);
+    est_r_mult[6] <= (est_r_one << 1) + (est_r_one << 2);
+    est_r_mult[7] <= (est_r_one << 3) - est_r_one;
+  end
+
+  // Part j is R times bits 9j + 8 to 9j of P_s; part 2 has only 31 bits
+  wire [PS_W-1:0] est_ps = {{(PS_W - OUS_PHASE_W) {1'b0}}, acq_start_phase};
+  wire [US_PART_W-1:0] est_part_next[0:2];
+
+  genvar part;
+  generate
+    for (part = 0; part < 3; part = part + 1) begin : g_us_part
+      wire [US_PART_W-1:0] low = {6'd0, est_r_mult[est_ps[9*part+:3]]};
+      wire [US_PART_W-1:0] mid = {3'd0, est_r_mult[est_ps[9*part+3+:3]], 3'd0};
+      wire [US_PART_W-1:0] high = {est_r_mult[est_ps[9*part+6+:3]], 6'd0};
+
+      assign est_part_next[part] = add3(low, mid, high);
+    end
+  endgenerate
+
   /* verilator lint_off UNUSEDSIGNAL */
+  reg [US_PART_W-1:0] est_us_part[0:2];
   reg [US_PROD_W-1:0] est_us_prod;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [US_PROD_W-39:0] est_us8 = est_us_prod[US_PROD_W-1:38];
@@ -511,11 +586,11 @@ module ous_acq_est (
 
   always @(posedge clk) begin
     for (j = 0; j < 3; j = j + 1) begin
-      est_us_part[j] <= acq_start_phase * est_rstep[THIRD_R*j+:THIRD_R];
+      est_us_part[j] <= est_part_next[j];
     end
-    est_us_prod <= {{(2 * THIRD_R) {1'b0}}, est_us_part[0]} +
-        {{THIRD_R{1'b0}}, est_us_part[1], {THIRD_R{1'b0}}} +
-        {est_us_part[2], {(2 * THIRD_R) {1'b0}}};
+    est_us_prod <= {{(US_PROD_W - US_PART_W) {1'b0}}, est_us_part[0]} +
+        {{(US_PROD_W - US_PART_W - 9) {1'b0}}, est_us_part[1], 9'd0} +
+        {est_us_part[2][US_PROD_W-19:0], 18'd0};
     est_rate_us <= est_rate_us_now;
   end
 

@@ -39,6 +39,9 @@ module ous_core #(
 
   localparam integer BEAT_FSE_W = OUS_LANES * OUS_FSE_W;
   localparam integer LAD_W = READERS * BEAT_FSE_W + OUS_SF_W + 1;
+  localparam integer LMS_POS_W = (READERS == 2) ? OUS_LANE_W + 1 : OUS_LANE_W;
+  localparam integer SLOT_POS_W = OUS_LANE_W + 1 + OUS_MU_W;
+  localparam integer POS_DELAY = OUS_LAT_JEQ + OUS_LAT_TL;
 
   // Reset release
   wire core_rst_n;
@@ -80,7 +83,10 @@ module ous_core #(
   wire [                              31:0] acq_rb_phase;
   wire [                              31:0] acq_rb_mag;
   wire [READERS*OUS_FSE_TAPS*OUS_TAP_W-1:0] fse_taps;
+  // The readers share the sequencer, so the end flag of reader 0 stands for both
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                       READERS-1:0] fse_end;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ous_ctl #(
       .READERS(READERS)
@@ -172,11 +178,14 @@ module ous_core #(
     end
   endgenerate
 
-  // Error sign of each beat's first baud, and that baud's lane and mu
+  // Error sign of each beat's first baud, and where each reader took it
   wire                            tl_lms_valid;
   wire                            tl_lms_err_neg;
   wire [OUS_SLOTS*OUS_LANE_W-1:0] tl_slot_lane;
   wire [  OUS_SLOTS*OUS_MU_W-1:0] tl_slot_mu;
+  wire [   READERS*LMS_POS_W-1:0] lms_pos;
+  wire [    READERS*OUS_MU_W-1:0] lms_mu;
+  wire [             READERS-1:0] lms_flip;
 
   // Front end and equalizer per reader
   wire [  READERS*BEAT_FSE_W-1:0] fse_data;
@@ -209,7 +218,9 @@ module ous_core #(
           .fe_hold_event   (fe_hold_event[reader])
       );
 
-      ous_fse u_fse (
+      ous_fse #(
+          .READERS(READERS)
+      ) u_fse (
           .clk           (clk),
           .rst_n         (core_rst_n),
           .fe_data       (fe_data),
@@ -217,10 +228,11 @@ module ous_core #(
           .fe_hold       (fe_hold),
           .cfg_fse_taps  (zone_fse_taps),
           .cfg_fse_ctrl  (zone_fse_ctrl),
+          .cfg_fse_flip  (lms_flip[reader]),
           .tl_lms_valid  (tl_lms_valid),
           .tl_lms_err_neg(tl_lms_err_neg),
-          .tl_lms_lane   (tl_slot_lane[OUS_LANE_W-1:0]),
-          .tl_lms_mu     (tl_slot_mu[OUS_MU_W-1:0]),
+          .tl_lms_lane   (lms_pos[LMS_POS_W*reader+:LMS_POS_W]),
+          .tl_lms_mu     (lms_mu[OUS_MU_W*reader+:OUS_MU_W]),
           .fse_data      (fse_data[BEAT_FSE_W*reader+:BEAT_FSE_W]),
           .fse_sf        (fse_sf[OUS_SF_W*reader+:OUS_SF_W]),
           .fse_hold      (fse_hold[reader]),
@@ -295,6 +307,10 @@ module ous_core #(
   wire [READERS*OUS_SLOTS*OUS_ITP_W-1:0] itp_slot_data;
   wire [       OUS_SLOTS*OUS_LANE_W-1:0] itp_slot_lane;
   wire [         OUS_SLOTS*OUS_MU_W-1:0] itp_slot_mu;
+  // One reader takes its LMS position from the slicer's slot lanes
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         READERS*SLOT_POS_W-1:0] itp_slot_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                 OUS_BIDX_W-1:0] itp_bidx;
   wire [                 OUS_SIDX_W-1:0] itp_sidx;
   wire [                OUS_EPOCH_W-1:0] itp_epoch;
@@ -325,6 +341,7 @@ module ous_core #(
       .itp_slot_data  (itp_slot_data),
       .itp_slot_lane  (itp_slot_lane),
       .itp_slot_mu    (itp_slot_mu),
+      .itp_slot_pos   (itp_slot_pos),
       .itp_bidx       (itp_bidx),
       .itp_sidx       (itp_sidx),
       .itp_epoch      (itp_epoch),
@@ -376,6 +393,22 @@ module ous_core #(
           .jeq_sf       (jeq_sf),
           .jeq_hold     (jeq_hold)
       );
+
+      // Each reader's slot 0 position follows its baud through the joint
+      // equalizer and the slicer, to meet the joint error sign
+      reg [POS_DELAY*READERS*SLOT_POS_W-1:0] lms_pos_line;
+
+      always @(posedge clk) begin
+        lms_pos_line <= {lms_pos_line[(POS_DELAY-1)*READERS*SLOT_POS_W-1:0], itp_slot_pos};
+      end
+
+      for (reader = 0; reader < READERS; reader = reader + 1) begin : g_lms
+        wire [SLOT_POS_W-1:0] pos = lms_pos_line[(POS_DELAY-1)*READERS*SLOT_POS_W+reader*SLOT_POS_W+:SLOT_POS_W];
+
+        assign lms_pos[LMS_POS_W*reader+:LMS_POS_W] = pos[SLOT_POS_W-1:OUS_MU_W];
+        assign lms_mu[OUS_MU_W*reader+:OUS_MU_W] = pos[OUS_MU_W-1:0];
+        assign lms_flip[reader] = zone_jeq_taps[OUS_JEQ_TAP_W*(OUS_JEQ_TAPS*reader+2)+OUS_JEQ_TAP_W-1];
+      end
     end else begin : g_single
       assign jeq_slot_cnt  = itp_slot_cnt;
       assign jeq_slot_data = itp_slot_data[OUS_SLOTS*OUS_ITP_W-1:0];
@@ -387,6 +420,9 @@ module ous_core #(
       assign jeq_track     = itp_track;
       assign jeq_sf        = itp_sf;
       assign jeq_hold      = itp_hold;
+      assign lms_pos       = tl_slot_lane[OUS_LANE_W-1:0];
+      assign lms_mu        = tl_slot_mu[OUS_MU_W-1:0];
+      assign lms_flip      = 1'b0;
     end
   endgenerate
 

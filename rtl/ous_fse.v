@@ -4,7 +4,9 @@
 // a start beat multiplies with its new taps from the first stage on, even
 // where its window reaches into the previous sector. The taps themselves
 // live in the LMS unit, which adapts them from the slicer's error sign.
-module ous_fse (
+module ous_fse #(
+    parameter integer READERS = 1
+) (
     clk,
     rst_n,
     fe_data,
@@ -12,6 +14,7 @@ module ous_fse (
     fe_hold,
     cfg_fse_taps,
     cfg_fse_ctrl,
+    cfg_fse_flip,
     tl_lms_valid,
     tl_lms_err_neg,
     tl_lms_lane,
@@ -39,6 +42,7 @@ module ous_fse (
   localparam integer HISTORY_W = FE_BUS_W + OLD_W;
   localparam integer LINE_W = FE_BUS_W + HISTORY_W;
   localparam integer FLAG_STAGES = 3;
+  localparam integer POS_W = (READERS == 2) ? OUS_LANE_W + 1 : OUS_LANE_W;
 
   input wire clk;
   input wire rst_n;
@@ -47,9 +51,10 @@ module ous_fse (
   input wire fe_hold;
   input wire [TAPS_W-1:0] cfg_fse_taps;
   input wire [31:0] cfg_fse_ctrl;
+  input wire cfg_fse_flip;
   input wire tl_lms_valid;
   input wire tl_lms_err_neg;
-  input wire [OUS_LANE_W-1:0] tl_lms_lane;
+  input wire [POS_W-1:0] tl_lms_lane;
   input wire [OUS_MU_W-1:0] tl_lms_mu;
   output wire [FSE_BUS_W-1:0] fse_data;
   output wire [OUS_SF_W-1:0] fse_sf;
@@ -82,13 +87,16 @@ module ous_fse (
   wire fse_lms_apply;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  ous_fse_lms u_lms (
+  ous_fse_lms #(
+      .READERS(READERS)
+  ) u_lms (
       .clk           (clk),
       .rst_n         (rst_n),
       .fe_sf         (fe_sf),
       .fse_cur_s1    (fse_cur_s1),
       .cfg_fse_taps  (cfg_fse_taps),
       .cfg_fse_ctrl  (cfg_fse_ctrl),
+      .cfg_fse_flip  (cfg_fse_flip),
       .tl_lms_valid  (tl_lms_valid),
       .tl_lms_err_neg(tl_lms_err_neg),
       .tl_lms_lane   (tl_lms_lane),

@@ -1,16 +1,20 @@
 // Tap register and sign-sign LMS of one equalizer. The error sign of a beat's
 // first baud comes back from the slicer 29 cycles after that beat left the
-// first FIR stage, so we keep the FE beats in a history line of the same
-// length and pick the 17 samples around the baud's lane when the error
-// arrives. The next cycle interpolates them linearly at the baud's mu and
-// keeps the signs, and the cycle after that steps every tap but the main one.
-module ous_fse_lms (
+// first FIR stage (32 with two readers, behind the joint equalizer), so we
+// keep the FE beats in a history line of that length and pick the 17
+// samples around the baud's position when the error arrives. The next cycle
+// interpolates them linearly at the baud's mu and keeps the signs, and the
+// cycle after that steps every tap but the main one.
+module ous_fse_lms #(
+    parameter integer READERS = 1
+) (
     clk,
     rst_n,
     fe_sf,
     fse_cur_s1,
     cfg_fse_taps,
     cfg_fse_ctrl,
+    cfg_fse_flip,
     tl_lms_valid,
     tl_lms_err_neg,
     tl_lms_lane,
@@ -31,15 +35,18 @@ module ous_fse_lms (
   localparam integer FE_BUS_W = OUS_LANES * OUS_FE_W;
   localparam integer TAPS_W = OUS_FSE_TAPS * OUS_TAP_W;
   localparam integer ACC_BUS_W = OUS_FSE_TAPS * OUS_LMS_ACC_W;
-  localparam integer HIST_W = OUS_LMS_HIST * FE_BUS_W;
-  localparam integer SPAN_BEATS = 4;
+  localparam integer HIST_W = ((READERS == 2) ? OUS_LMS_HIST_2R : OUS_LMS_HIST) * FE_BUS_W;
+  localparam integer SPAN_BEATS = (READERS == 2) ? 5 : 4;
   localparam integer SPAN_W = SPAN_BEATS * FE_BUS_W;
   localparam integer POINTS = OUS_FSE_TAPS + 1;
   localparam integer POINTS_W = POINTS * OUS_FE_W;
   localparam integer DIFF_W = OUS_FE_W + 1;
   localparam integer STEP_W = OUS_LMS_ACC_W + 1;
-  localparam integer AGE_W = 5;
-  localparam [31:0] AGE_LAST = OUS_LMS_DELAY - 1;
+  localparam integer POS_W = (READERS == 2) ? OUS_LANE_W + 1 : OUS_LANE_W;
+  localparam integer POS_BASE = (READERS == 2) ? 7 : 1;
+  localparam integer REACH_W = SPAN_BEATS * FE_BUS_W - POS_BASE * OUS_FE_W;
+  localparam integer AGE_W = (READERS == 2) ? 6 : 5;
+  localparam [31:0] AGE_LAST = ((READERS == 2) ? OUS_LMS_DELAY_2R : OUS_LMS_DELAY) - 1;
   localparam [AGE_W-1:0] AGE_MAX = AGE_LAST[AGE_W-1:0];
   localparam [OUS_LMS_ACC_W-1:0] ACC_MAX = {1'b0, {(OUS_LMS_ACC_W - 1) {1'b1}}};
   localparam [OUS_LMS_ACC_W-1:0] ACC_MIN = {1'b1, {(OUS_LMS_ACC_W - 1) {1'b0}}};
@@ -53,9 +60,10 @@ module ous_fse_lms (
   // Only the main tap, LMS_EN and the step shift are fields of FSE_CTRL
   input wire [31:0] cfg_fse_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire cfg_fse_flip;
   input wire tl_lms_valid;
   input wire tl_lms_err_neg;
-  input wire [OUS_LANE_W-1:0] tl_lms_lane;
+  input wire [POS_W-1:0] tl_lms_lane;
   input wire [OUS_MU_W-1:0] tl_lms_mu;
   output wire [TAPS_W-1:0] fse_taps;
   output wire fse_lms_apply;
@@ -103,17 +111,21 @@ module ous_fse_lms (
     end
   end
 
-  // Regressor history, oldest beat in the low bits
+  // Regressor history, oldest beat in the low bits. The oldest beat is read
+  // only from lane POS_BASE on.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [HIST_W-1:0] fse_lms_hist;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     fse_lms_hist <= {fse_cur_s1, fse_lms_hist[HIST_W-1:FE_BUS_W]};
   end
 
-  // Stage 1: samples n-15 to n+1 of the baud's lane
-  wire [SPAN_W-1:0] fse_lms_span = fse_lms_hist[SPAN_W-1:0];
-  wire [OUS_LANE_W:0] fse_lms_base = {1'b0, tl_lms_lane} + {{OUS_LANE_W{1'b0}}, 1'b1};
-  wire [POINTS_W-1:0] fse_lms_points = fse_lms_span[fse_lms_base*OUS_FE_W+:POINTS_W];
+  // Stage 1: samples n-15 to n+1 of the baud's position. With two readers
+  // the position is the bank's lane plus 2, from -2 to 9, and the span
+  // starts a beat earlier.
+  wire [REACH_W-1:0] fse_lms_span = fse_lms_hist[SPAN_W-1:POS_BASE*OUS_FE_W];
+  wire [POINTS_W-1:0] fse_lms_points = fse_lms_span[tl_lms_lane*OUS_FE_W+:POINTS_W];
 
   reg [POINTS_W-1:0] fse_lms_points_s1;
   reg [OUS_MU_W-1:0] fse_lms_mu_s1;
@@ -164,6 +176,17 @@ module ous_fse_lms (
     end
   end
 
+  // Sign of the centre joint tap, taken on the start beat
+  reg fse_lms_flip;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fse_lms_flip <= 1'b0;
+    end else if (fse_start) begin
+      fse_lms_flip <= cfg_fse_flip;
+    end
+  end
+
   // Stage 3: step, saturate, or load on the start beat
   assign fse_lms_apply = fse_lms_valid_s2 && fse_lms_en && (fse_lms_age == AGE_MAX) &&
       !fse_start_any;
@@ -174,7 +197,7 @@ module ous_fse_lms (
   generate
     for (tap = 0; tap < OUS_FSE_TAPS; tap = tap + 1) begin : g_tap
       wire [OUS_LMS_ACC_W-1:0] acc = fse_lms_acc[tap*OUS_LMS_ACC_W+:OUS_LMS_ACC_W];
-      wire up = fse_lms_x_neg_s2[tap] ^ fse_lms_err_s2;
+      wire up = fse_lms_x_neg_s2[tap] ^ fse_lms_err_s2 ^ fse_lms_flip;
       wire [STEP_W-1:0] sum = {acc[OUS_LMS_ACC_W-1], acc} +
           (up ? fse_lms_step_up : fse_lms_step_down);
       wire over = sum[STEP_W-1] != sum[STEP_W-2];

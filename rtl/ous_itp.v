@@ -28,6 +28,7 @@ module ous_itp #(
     itp_slot_data,
     itp_slot_lane,
     itp_slot_mu,
+    itp_slot_pos,
     itp_bidx,
     itp_sidx,
     itp_epoch,
@@ -51,6 +52,10 @@ module ous_itp #(
   localparam integer MU_BUS_W = OUS_SLOTS * OUS_MU_W;
   localparam integer LANE_MU_W = OUS_LANES * OUS_MU_W;
   localparam integer SLOT_BUS_W = OUS_SLOTS * OUS_ITP_W;
+  localparam integer POS_W = OUS_LANE_W + 1;
+  localparam integer SLOT_POS_W = POS_W + OUS_MU_W;
+  localparam integer POS_STAGES = 3;
+  localparam [POS_W-1:0] POS_SHIFT = 2;
   localparam [31:0] OFS_FULL = OUS_OFS_MAX;
   localparam [OUS_ZF_OFS_W-1:0] OFS_HIGH = OFS_FULL[OUS_ZF_OFS_W-1:0];
   localparam [OUS_ZF_OFS_W-1:0] OFS_LOW = ~OFS_HIGH + 1'b1;
@@ -78,6 +83,7 @@ module ous_itp #(
   output wire [READERS*SLOT_BUS_W-1:0] itp_slot_data;
   output wire [LANE_BUS_W-1:0] itp_slot_lane;
   output wire [MU_BUS_W-1:0] itp_slot_mu;
+  output wire [READERS*SLOT_POS_W-1:0] itp_slot_pos;
   output wire [OUS_BIDX_W-1:0] itp_bidx;
   output wire [OUS_SIDX_W-1:0] itp_sidx;
   output wire [OUS_EPOCH_W-1:0] itp_epoch;
@@ -188,6 +194,22 @@ module ous_itp #(
       end else begin : g_single
         assign offset = {OUS_ZF_OFS_W{1'b0}};
       end
+
+      // Where this bank interpolates slot 0, as lane plus 2 and mu, for the
+      // regressor of the reader's LMS; it rides beside the slots
+      wire signed [2:0] offset_int = offset[OUS_ZF_OFS_W-1:OUS_MU_W];
+      wire [OUS_MU_W:0] slot0_mu = {1'b0, itp_mu_s1[OUS_MU_W-1:0]} + {1'b0, offset[OUS_MU_W-1:0]};
+      wire [POS_W-1:0] slot0_pos = {1'b0, itp_lane_s1[OUS_LANE_W-1:0]} +
+          {offset_int[2], offset_int} + {{(POS_W - 1) {1'b0}}, slot0_mu[OUS_MU_W]} + POS_SHIFT;
+      reg [POS_STAGES*SLOT_POS_W-1:0] slot0_line;
+
+      always @(posedge clk) begin
+        slot0_line <= {
+          slot0_line[(POS_STAGES-1)*SLOT_POS_W-1:0], slot0_pos, slot0_mu[OUS_MU_W-1:0]
+        };
+      end
+
+      assign itp_slot_pos[reader*SLOT_POS_W+:SLOT_POS_W] = slot0_line[POS_STAGES*SLOT_POS_W-1-:SLOT_POS_W];
 
       ous_itp_bank #(
           .OFFSET((READERS > 1) ? 1 : 0)

@@ -102,8 +102,8 @@ A sector can start one beat after the previous one ended, while the old
 sector is still in the hand-off stages or the estimate chain. We keep the
 two apart in two ways. Every stage that reads zone fields captures them
 from ``cfg_*`` when the start beat reaches the matching point of the beat
-line (cycles ``s + 6`` to ``s + 22``), so a stage always holds the fields of
-the sector whose data it is working on. The capture lock of ``ous_ctl``
+line (cycles ``s + 6`` to ``s + 22``, from ``s + 5`` with two readers), so
+a stage always holds the fields of the sector whose data it is working on. The capture lock of ``ous_ctl``
 keeps the staging steady over that span, so every stage sees the fields
 staged when the read gate rose. The estimate registers (``r``, ``F``,
 ``S_a``, ``MAG``) change only when a window ends, and the next sector's
@@ -118,8 +118,30 @@ With ``READERS = 2`` the demodulator turns each reader by its own angle,
 which is the lane position minus ``(o_r R) >>> 6``, and the block stage
 combines the group sums of both readers through ``H_r``, the joint taps'
 response at a quarter turn per baud. The combination is linear, so doing it
-on group sums gives the same block phasors as doing it on block sums. No
-committed test runs this path yet, because ``ous_2r`` is not built.
+on group sums gives the same block phasors as doing it on block sums. The
+joint taps have 8 fractional bits, so the combined sums are shifted by
+``lb + 12`` where one reader's are shifted by ``lb + 4``. A unit main tap
+on one reader therefore gives that reader's phasors bit for bit.
+
+The combination is a stage of its own (J, cycle ``b + 10``), and each
+output is a sum of four products of a 20-bit group sum and a 12-bit
+response part. Written with ``*`` it missed the cycle by 0.15 to 0.37 ns,
+so we build it like the joint equalizer:
+
+- The six response values (real part, imaginary part and its negation for
+  each reader) are computed from ``cfg_jeq`` and kept as radix-4 Booth
+  digits, so the products start from registers.
+- The digits are loaded on every beat outside a sector and held from the
+  start beat until the end beat, so no start select sits in front of the
+  products. The capture lock keeps the staging steady from the rise, so the
+  digits loaded in the cycle before the start beat hold the fields staged
+  at the rise, which is what the specification captures.
+- The 28 Booth rows and corrections of each output go into one carry-save
+  tree (``ous_tl_csa``) that ends in a parallel-prefix add.
+
+The extra stage is why the hand-off beat is ``b_w + 1`` at the earliest
+with two readers. It lies ahead of the look-ahead delay, so the unit's
+outputs to the NCO keep their cycle.
 
 Timing
 ------
@@ -132,8 +154,18 @@ formed so that the sign of ``y`` only picks a result. Every multiply of the
 estimate and hand-off stages that is wider than about 16 x 12 is split into
 partial products, whose sum takes the next stage. The lane positions are
 kept a beat ahead so that the first stage starts with a select, not an add.
-In ``make synth`` the unit has 4,807 registers and its worst endpoint, the
-accumulation of ``D``, has 124 ps of slack (see the timing page).
+
+The same kind of carry serves four more adds: the block sums of S4 (40
+bits wide with two readers), the accumulation of ``D`` in S6, the partial
+products of ``P_s R`` and the reader combination. S5 registers its eight
+lag products alone, and S6 adds them into ``D`` in carry-save form, because
+a multiplier and an add behind it left the cycle with no margin. ``P_s R``
+needs no multiplier at all. ``R`` is steady long before ``P_s`` arrives,
+so its multiples 0 to 7 are registered, and 3-bit slices of ``P_s`` select
+three of them for each partial product. In ``make synth`` the unit has
+5,037 registers in ``ous_1r`` and 6,809 in ``ous_2r``, and its worst
+endpoints have 189 ps (the lag products) and 50 ps (the demodulator
+positions) of slack (see the timing page).
 
 Readback and status
 -------------------

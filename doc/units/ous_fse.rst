@@ -102,10 +102,33 @@ refused in the cycle of a start beat, so an update and a load never meet.
 
 ``ous_tl`` sets ``tl_lms_valid`` for a beat that is tracking, has no hold
 and is past gear 0. LMS_EN is checked in the equalizer, so the error
-inputs of ``ous_fse`` carry nothing reader specific. In ``ous_2r`` the core
-will drive both equalizers from the joint error, flipping the sign for a
-reader whose centre joint tap is negative, and give each its own lane and
-mu.
+inputs of ``ous_fse`` carry nothing reader specific.
+
+Two readers
+-----------
+
+In ``ous_2r`` the core builds both equalizers with ``READERS = 2`` and
+drives them from the one error sign of the joint stream, which reaches
+them in cycle ``b + 36``, three cycles later than in ``ous_1r``. Each
+equalizer gets its own position of the baud, the lane and ``mu`` at which
+its interpolator bank took slot 0 after the reader's offset. The bank's
+lane runs from -2 to 9, so the port carries it plus 2 in four bits.
+
+The parameter changes three things in ``ous_fse_lms``:
+
+- The history line is 35 beats long (``OUS_LMS_HIST_2R``, 2,240 flops)
+  instead of 31, and the samples are picked from its five oldest entries,
+  FE beats ``b - 3`` to ``b + 1``. Lane -2 needs lane 7 of beat
+  ``b - 3``, and the three cycles of the joint equalizer make up the rest.
+- The start-of-sector counter runs to 34, so that an update written at the
+  end of cycle ``b + 38`` is applied only if no start beat came after beat
+  ``b``. The first beat with the new taps is ``b + 35``
+  (``OUS_LMS_DELAY_2R``).
+- ``cfg_fse_flip``, the sign bit of the reader's centre joint tap, is
+  captured on the start beat with FSE_CTRL and inverts the error sign in
+  the tap update. The core ties it to 0 in ``ous_1r``.
+
+With one reader the parameter leaves the unit exactly as described above.
 
 Tap snapshot
 ------------

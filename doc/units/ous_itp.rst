@@ -183,6 +183,13 @@ constant zero in its top position that no lane reads.
 At a zero offset the bank gives exactly the output of a bank without
 offsets, which the two-bank unit tests rely on.
 
+Each reader's equalizer adapts at the instant where its bank took slot 0,
+so ``ous_itp`` also puts out, per reader, that lane plus 2 (0 to 11) and
+its ``mu`` on ``itp_slot_pos``, reader ``r`` in bits ``[10r+9:10r]`` with
+the lane on top. They are formed from slot 0's lane and ``mu`` and the
+captured offset in the banks' first cycle, with the same carry, and ride
+three registers to leave with the slots. ``ous_1r`` does not use them.
+
 Reset
 -----
 

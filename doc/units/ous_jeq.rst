@@ -93,45 +93,45 @@ Example
 -------
 
 Reader 0 alone with a main tap of 1.0 (``w_0[0] = 256``, all other taps 0)
-passes reader 0 through unchanged, so ``ous_2r`` with that zone behaves as
-``ous_1r`` on reader 0, three cycles later. With ``w_0[0] = w_1[0] = 128``
-the output is the mean of the two readers, rounded half up: bauds of 100 and
--35 give ``(12800 - 4480 + 128) >>> 8 = 33``.
+passes reader 0 through unchanged, so the joint stream is reader 0's
+interpolated stream, three cycles later. The rest of ``ous_2r`` still
+differs from ``ous_1r`` in two ways. The LMS updates reach the equalizers
+three beats later, and the earliest hand-off of acquisition is one beat
+after the window ends instead of the beat that ends it. With
+``w_0[0] = w_1[0] = 128`` the output is the mean of the two readers,
+rounded half up: bauds of 100 and -35 give
+``(12800 - 4480 + 128) >>> 8 = 33``.
 
 Acquisition and LMS
 -------------------
 
-The acquisition unit and the LMS adaptation are not built yet. The core
-already has what they need from the two-reader path, and this is how they
-are meant to attach.
+Two other units use the joint taps, and neither needs anything inside
+``ous_jeq``. In ``ous_core`` they take their inputs in the ``READERS == 2``
+branches of the generate blocks.
 
-- ``zone_jeq_taps`` in ``ous_core`` holds the staged joint taps, reader
-  ``r`` tap ``m`` at bits ``[50r+10(m+2)+9:50r+10(m+2)]``, and
-  ``zone_offsets`` the two offsets. Acquisition captures both at its own
-  start beat.
-- Acquisition demodulates each reader's equalizer output (``fse_data``,
-  reader ``r`` in bits ``[80r+79:80r]``, ahead of the look-ahead delay) with
-  the baud phase shifted by that reader's offset. It then combines the
-  block phasors ``P_r`` of the two readers through the joint equalizer's
-  response at the preamble frequency, a quarter of the baud rate::
+Acquisition combines the readers through the joint equalizer's response
+at the preamble frequency, a quarter of the baud rate. It demodulates each
+reader's equalizer output ahead of the look-ahead delay, with the baud
+phase shifted by that reader's offset, and combines the group sums::
 
-      H_r = (w_r[0] - w_r[-2] - w_r[2]) + j (w_r[-1] - w_r[1])
-      P   = H_0 P_0 + H_1 P_1
+    H_r = (w_r[0] - w_r[-2] - w_r[2]) + j (w_r[-1] - w_r[1])
+    P   = H_0 P_0 + H_1 P_1
 
-  For the mean of the example above, ``H_0 = H_1 = 0.5`` (128 in tap units)
-  and ``P`` is the mean phasor.
-- LMS adapts both equalizers from the one error ``e = y - d`` of the joint
-  stream, with ``d`` the ideal sample of the slicer. Reader ``r``'s equalizer uses
-  the error sign times the sign of ``w_r[0]`` (bit ``50r+29`` of
-  ``zone_jeq_taps``). Its regressor is interpolated at the baud's lane and
-  ``mu`` shifted by the reader's offset, with the carry rule of the
-  interpolator banks, and its delayed input copy must cover the error
-  latency of ``ous_2r``, which is ``OUS_LAT_JEQ = 3`` beats longer than in
-  ``ous_1r``.
+The taps keep their format of 8 fractional bits, and the block phasor is
+shifted down by 8 more than with one reader, so a unit main tap on reader
+0 (``w_0[0] = 256``, all else 0) gives exactly reader 0's phasor. For the
+mean of the example above, ``H_0 = H_1 = 128`` and ``P`` is the mean
+phasor.
 
-Neither needs a change inside ``ous_jeq``. In ``ous_core`` both take their
-inputs from the wires above, in the ``READERS == 2`` branches of the
-generate blocks.
+LMS adapts both equalizers from the one error ``e = y - d`` of the joint
+stream, with ``d`` the ideal sample of the slicer. The error sign, the
+valid bit and the slicer's slot 0 leave ``ous_tl`` in cycle ``b + 36``.
+Each reader's equalizer uses that sign, inverted when its centre tap
+``w_r[0]`` is negative (bit ``50r+29`` of ``zone_jeq_taps``), and the lane
+and ``mu`` at which its own bank interpolated slot 0. Those come from
+``itp_slot_pos`` and are delayed five cycles in the core, the three of
+this unit and the two of the slicer, so that they meet the error. The
+other joint taps do not enter the update, because only signs do.
 
 Verification
 ------------

@@ -130,3 +130,8 @@ localparam integer OUS_LAT_BACK = 5;
 localparam integer OUS_LAT_BACK_2R = OUS_LAT_BACK + OUS_LAT_JEQ;
 localparam integer OUS_LAT_NCO = OUS_LAT_FE + OUS_LAT_FSE + OUS_LAD_DEPTH;
 localparam integer OUS_CAPTURE_LOCK = 40;
+
+// LMS of ous_2r: the joint error comes 3 cycles later, and an offset
+// regressor can reach one beat further back
+localparam integer OUS_LMS_DELAY_2R = OUS_LMS_DELAY + OUS_LAT_JEQ;
+localparam integer OUS_LMS_HIST_2R = OUS_LMS_HIST + OUS_LAT_JEQ + 1;
