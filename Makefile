@@ -87,7 +87,8 @@ mutants:
 coverage: test-top-vlt
 	@python3 scripts/coverage_summary.py $(BUILD)/tb_vlt/coverage.dat 90
 
-# Equivalence proof of one mutant row against its module: make mutant-prove ID=n
+# Equivalence proof of one mutant row against its module: make mutant-prove ID=n,
+# with VALID=output to compare the other outputs only while that one is high
 .PHONY: mutant-prove
 mutant-prove:
-	@python3 scripts/mutants.py prove $(ID)
+	@python3 scripts/mutants.py prove $(ID) $(if $(VALID),--valid $(VALID))

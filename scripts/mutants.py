@@ -7,6 +7,7 @@ run:  applies each row to a copy of the repository and runs its test there.
 """
 import argparse
 import csv
+import json
 import os
 import re
 import shutil
@@ -253,6 +254,8 @@ def prove(args):
     gate_file = os.path.join(work, "gate", os.path.basename(row["file"]))
     with open(gate_file, "w") as handle:
         handle.writelines(lines)
+    if args.valid:
+        return prove_qualified(row, module, work, gate_file, args.valid)
     root = os.getcwd()
     sources = sorted(os.path.join(root, "rtl", name) for name in os.listdir("rtl") if name.endswith(".v"))
     gate_sources = [gate_file if os.path.basename(path) == os.path.basename(row["file"]) else path for path in sources]
@@ -273,6 +276,78 @@ def prove(args):
     return 0 if proved else 1
 
 
+def module_ports(module, sources, include):
+    """Port names, directions and widths of a module, as synthesis reads it."""
+    out = os.path.abspath(os.path.join("build", "mutants", f"{module}_ports.json"))
+    script = f"read_verilog -I {include} {' '.join(sources)}; hierarchy -top {module}; proc; write_json {out}"
+    subprocess.run(["yosys", "-q", "-p", script], check=True, capture_output=True)
+    with open(out) as handle:
+        data = json.load(handle)
+    ports = data["modules"][module]["ports"]
+    return [(name, info["direction"], len(info["bits"])) for name, info in ports.items()]
+
+
+def prove_qualified(row, module, work, gate_file, valid):
+    """Proves the mutant equal at the ports where the data outputs count.
+
+    The valid output must match in every cycle after reset, and the other
+    outputs must match whenever it is high, which is how the module's one
+    user reads them. The proof is unbounded (PDR) from a reset.
+    """
+    root = os.getcwd()
+    include = os.path.join(root, "rtl", "include")
+    gold_file = os.path.join(root, row["file"])
+    ports = module_ports(module, [gold_file], include)
+    if not any(name == valid and direction == "output" for name, direction, _ in ports):
+        print(f"mutant {row['id']}: {module} has no output {valid}")
+        return 1
+    with open(gate_file) as handle:
+        gate_text = handle.read()
+    renamed = re.sub(rf"\bmodule\s+{module}\b", f"module {module}_gate", gate_text, count=1)
+    with open(gate_file, "w") as handle:
+        handle.write(renamed)
+    lines = ["module mutant_miter (", "    input wire clk,"]
+    inputs = [(n, w) for n, d, w in ports if d == "input" and n != "clk"]
+    outputs = [(n, w) for n, d, w in ports if d == "output"]
+    lines.append(",\n".join(f"    input wire [{w - 1}:0] {n}" for n, w in inputs))
+    lines.append(");")
+    for side in ("gold", "gate"):
+        for name, width in outputs:
+            lines.append(f"  wire [{width - 1}:0] {side}_{name};")
+    for side, name in (("gold", module), ("gate", f"{module}_gate")):
+        connections = [f"      .clk(clk)"] + [f"      .{n}({n})" for n, _ in inputs]
+        connections += [f"      .{n}({side}_{n})" for n, _ in outputs]
+        lines.append(f"  {name} u_{side} (")
+        lines.append(",\n".join(connections))
+        lines.append("  );")
+    lines += [
+        "  reg started = 1'b0;",
+        "  always @(posedge clk) started <= 1'b1;",
+        "  always @* begin",
+        "    if (!started) assume (!rst_n);",
+        f"    if (started) assert (gold_{valid} == gate_{valid});",
+    ]
+    for name, _ in outputs:
+        if name != valid:
+            lines.append(f"    if (started && gold_{valid}) assert (gold_{name} == gate_{name});")
+    lines += ["  end", "endmodule", ""]
+    miter = os.path.join(work, "mutant_miter.sv")
+    with open(miter, "w") as handle:
+        handle.write("\n".join(lines))
+    job = os.path.join(work, "job.sby")
+    with open(job, "w") as handle:
+        handle.write("[options]\nmode prove\ndepth 24\n\n[engines]\nsmtbmc bitwuzla\nabc pdr\n\n[script]\n")
+        handle.write(f"read_verilog -I {include} {gold_file} {gate_file}\n")
+        handle.write(f"read_verilog -formal -sv {miter}\n")
+        # Logic the two copies share is merged first, so the solvers see only
+        # the cone that the mutant changed
+        handle.write("prep -top mutant_miter\nflatten\nasync2sync\nopt_merge -share_all\nopt_clean\n")
+    result = subprocess.run(["sby", "-f", job, "-d", os.path.join(work, "sby")], capture_output=True, text=True)
+    proved = result.returncode == 0 and "DONE (PASS" in result.stdout
+    print(f"mutant {row['id']} ({module}, outputs qualified by {valid}): {'proved equivalent' if proved else 'not proved'}")
+    return 0 if proved else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -284,6 +359,7 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=900)
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("id")
+    prove_parser.add_argument("--valid", default="", help="compare the other outputs only while this one is high")
     args = parser.parse_args()
     if args.command == "prove":
         return prove(args)
