@@ -218,6 +218,14 @@ class FixedLoop:
             streams = [equalized]
             if two:
                 streams.append(equalizer(front_end(sector["samples1"], w), fields["taps"], w))
+        # Beats before the start beat leave the equalizer through the taps in
+        # force before it, which are the reset value 0, because the target
+        # bench resets the block ahead of every sector. An offset reader reads
+        # the last lanes of that beat.
+        if not adapt:
+            streams = [np.array(stream, copy=True) for stream in streams]
+        for stream in streams:
+            stream[:max(0, 8 * first_beat - origin)] = 0
         equalized = streams[0]
         end_beat = sector["adc_first"] + len(sector["samples"]) // 8 - 1
         if last_beat is None:
