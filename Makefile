@@ -72,7 +72,7 @@ clean:
 
 # Everything CI runs, with one closing count
 CI_TARGETS := lint elab test-model test-itp test-pck test-acq formal-pck test-top test-top-2r targets-selftest \
-	targets targets-2r mutants
+	targets targets-2r targets-2r-acq coverage mutants
 
 .PHONY: ci
 ci:

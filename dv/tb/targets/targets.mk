@@ -30,7 +30,7 @@ TGT2_FULL_SECTORS ?= 2000
 TGT2_BYPASS ?= 1
 TGT2_LMS ?=
 
-.PHONY: targets targets-full targets-model targets-selftest targets-replay study-ppm study-wordlength study-bounds \
+.PHONY: targets targets-2r-acq targets-full targets-model targets-selftest targets-replay study-ppm study-wordlength study-bounds \
 	targets-lms targets-2r targets-2r-full targets-2r-model study-ppm-2r
 
 # $(call tgt_bench,RUNDIR[,FILES]): run the target bench on RUNDIR/sectors*.txt,
@@ -84,6 +84,11 @@ targets-2r:
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/reduced_2r/dump \
 	  --designs $(TGT_DIR)/reduced_2r/designs.json --expect $(TGT2_SECTORS) --jobs $(TGT_JOBS) \
 	  --compare --summary $(TGT_DIR)/reduced_2r/summary.json | tee $(TGT_DIR)/reduced_2r/report.txt
+
+# The reduced two-reader set with acquisition in front and LMS on (step
+# shift 3), in a build folder of its own
+targets-2r-acq:
+	@$(MAKE) --no-print-directory targets-2r BUILD=$(BUILD)/acq_2r TGT2_BYPASS=0 TGT2_LMS=3
 
 targets-2r-full:
 	@rm -rf $(TGT_DIR)/full_2r && mkdir -p $(TGT_DIR)/full_2r/dump
