@@ -5,29 +5,26 @@ Each line is a feature not built yet, a missed target, a failing or
 skipped check, or a weakness found by a probe or by reasoning, with its
 reason.
 
-Features not built
-------------------
+Features not fully verified
+---------------------------
 
-Every feature is built. Two of ``ous_2r`` are modelled but not verified.
+Every feature is built.
 
 ================================== ============================================
 item                               reason and state
 ================================== ============================================
-acquisition on ous_2r              The SV model and the Python datapath follow
-                                   the datapath specification's rules for two
-                                   readers (each reader demodulated at its own
-                                   offset, the phasors combined through the
-                                   joint taps, the hand-off a beat later), but
-                                   no test or CI target runs them against the
-                                   RTL. The ous_2r tests and ``targets-2r``
-                                   keep their zones in acquisition bypass.
-                                   ``make targets-2r TGT2_BYPASS=0`` runs the
-                                   set in acquisition mode.
-sign-sign LMS on ous_2r            The same. Both equalizers adapt from the
-                                   joint output's error, each with its own
-                                   regressor lane, 35 beats later. No ous_2r
-                                   test sets LMS_EN, and ``make targets-2r
-                                   TGT2_LMS=3`` runs the set with LMS on.
+acquisition and LMS on ous_2r      The Python datapath copy follows the
+                                   datapath specification's two-reader rules
+                                   (each reader demodulated at its own offset,
+                                   the phasors combined through the joint
+                                   taps, both equalizers adapting from the
+                                   joint output's error at their own reader's
+                                   instant), and ``make targets-2r-acq`` (in
+                                   CI) matches the block bit for bit in all 12
+                                   sectors. The SV model follows the same
+                                   rules, but no top-level test of ous_2r runs
+                                   acquisition or sets LMS_EN, so the SV side
+                                   of those paths is not run against the RTL.
 ================================== ============================================
 
 Missed targets
@@ -69,37 +66,6 @@ sync fractional phase within 612 of 2,000 sectors, median    The timing error at
 bypass too, in fewer sectors (``make targets-2r``, results page). Its loop
 runs on the one-reader gains with a delay of 12 beats instead of 9, which
 the harness has not retuned, and its acquisition targets are not measured.
-
-Failing checks
---------------
-
-================================== ============================================
-check                              reason
-================================== ============================================
-``make lint``, Verilator on        ``rtl/ous_core.v`` leaves bit 1 of
-ous_2r                             ``fse_end`` unused (UNUSEDSIGNAL), so
-                                   ``make lint`` stops there. ``make
-                                   lint-slang`` and ``make elab`` pass on both
-                                   tops.
-``make targets-2r``, bit-exact     10 of 12 sectors differ from the Python
-comparison                         datapath in bauds 0 and 1 only. With a
-                                   reader offset, the first instants of a
-                                   sector read lanes 5 to 7 of the beat before
-                                   the start beat, which the datapath
-                                   specification defines as that beat's
-                                   equalizer output. The block gives exactly
-                                   what it would with those lanes at 0. The
-                                   bench shows this because the preamble is
-                                   present from baud 0. ``ous_1r`` reads only
-                                   lane 7 there, which a start at phase 0
-                                   leaves unused.
-``make test-model``, CORDIC angle  One of 2,000 random vectors, (4828, -3),
-check                              gives an angle 9.5 units of 2^-16 turn from
-                                   the true one, against a bound of 8 in the
-                                   check. The model follows the datapath
-                                   specification's 12 iterations exactly, so
-                                   the bound, not the model, is in question.
-================================== ============================================
 
 Checks not run
 --------------

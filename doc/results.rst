@@ -616,8 +616,8 @@ reader. The loop programming is that of the one-reader sets, so the loop
 runs with its delay of 12 beats on gains chosen for 9.
 
 The zones run in acquisition bypass with LMS off, as ``TGT_BYPASS=1`` sets
-them for one reader, because acquisition and LMS with two readers are not
-yet verified (see the known issues). The acquisition targets are
+them for one reader, so that the gain of two readers over one compares the
+two datapaths from the same NCO placement. The acquisition targets are
 therefore not measured on ``ous_2r``. The bench resets the block and starts
 each sector at a random phase, as for ``ous_1r``.
 
@@ -631,14 +631,14 @@ model's two-reader output with reader 0 alone in the same model.
 
 Both target runs (``make targets-2r`` with 12 sectors in CI, 4 at each of
 OSR 1.25, 2.00 and 3.33, and ``make targets-2r-full`` with 2,000 sectors
-outside it) also run the Python two-reader datapath on every dump. In the
-reduced set the block matches it in baud instants everywhere, and in
-samples and decisions from baud 2 on, but in 10 of the 12 sectors the
-samples of bauds 0 and 1 differ, so ``make targets-2r`` fails. Those are
-the sectors whose first instants read the last lanes of the beat before
-the start beat through a reader offset, and the block gives exactly what
-the Python copy gives when the equalizer output of that beat is taken as
-0, which the datapath specification does not say (see the known issues).
+outside it) also run the Python two-reader datapath on every dump, and the
+block matches it bit for bit in all 12 sectors of the reduced set. The
+first instants of a sector can read the last lanes of the beat before the
+start beat through a reader offset. That beat leaves the equalizer through
+the taps in force before the start beat, which are 0 after the reset the
+bench gives every sector, and the Python copy takes it so.
+``make targets-2r-acq`` runs the same 12 sectors with acquisition in front
+and LMS on, and matches in all 12 as well.
 
 The full set and the clock-offset study below were measured with the
 earlier bench, which placed bit 0 on an NCO instant and did not reset the

@@ -344,27 +344,33 @@ to a copy of the repository and run against the make target in its row;
 the run counts only when that target passes on an unmutated copy. A build
 error or a time-out is never a kill.
 
-A row whose mutant compiles (warnings allowed) stays in the table. The
-table holds 22 rows drawn for ``ous_itp``, ``ous_pck``, ``ous_tl``,
-``ous_sm``, ``ous_ctl`` and ``ous_fe``, in proportion to their size. In the
-last ``make mutants`` run 18 were killed, 2 were proved equivalent by eqy
-(``make mutant-prove ID=n``), and 2 are waived as equivalent at the ports,
-each with its reason in the table. Rows for the equalizer, the
-acquisition unit, LMS and the second reader come with those units.
+A row whose mutant compiles (warnings allowed) stays in the table, and a
+row follows its line when other edits move it. The table holds 30 rows
+over ``ous_itp``, ``ous_pck``, ``ous_tl``, ``ous_sm``, ``ous_ctl``,
+``ous_fe``, ``ous_fse``, ``ous_acq`` and ``ous_jeq``, 19 of them in control
+logic. Each unit's rows were drawn once its own tests passed, and one
+acquisition row that did not build was replaced by a later draw. In the
+last ``make mutants`` run 24 were killed, 4 were proved equivalent and 2
+are waived as equivalent at the ports, each with its reason in the table.
 
-Planned tests
--------------
+Two kinds of proof are used. ``make mutant-prove ID=n`` proves the mutated
+module equal to the original with eqy (rows 5, 20 and 26, where a wider
+sign extension is cut back to the same width). ``make mutant-prove ID=n
+VALID=output`` proves it equal at the ports where the other outputs count
+only while ``output`` is high: the valid must match in every cycle after
+reset and the data while it is set. The proof runs k-induction to depth 24
+beside PDR after merging the logic the two copies share (row 30, the reset
+value of a CORDIC angle register whose valid resets to 0). The same mode
+reports "not proved" for a mutant that inverts that register's input.
 
-These cases have their rules in the datapath specification, and both
-models follow them, but no test runs them yet.
+Two-reader acquisition and LMS
+------------------------------
 
-=============================== ===========================================
-case                            unit
-=============================== ===========================================
-acquisition on ous_2r           ous_acq with two readers: each reader's
-                                phasor at its own offset, combined through
-                                the joint taps' response at the preamble
-                                frequency
-LMS on ous_2r                   ous_fse of each reader, driven by the
-                                error sign of the joint output
-=============================== ===========================================
+``make targets-2r-acq`` runs the reduced two-reader set with acquisition in
+front and LMS on (step shift 3), and the Python datapath copy, which
+follows the two-reader rules of the datapath specification, matches the
+block bit for bit in every sector, with each reader demodulated at its own
+offset, the phasors combined through the joint taps, and both equalizers
+adapting from the joint output's error. The SV model follows the same
+rules, but no top-level test of ``ous_2r`` runs acquisition or sets
+LMS_EN yet.
