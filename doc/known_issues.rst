@@ -73,12 +73,11 @@ Checks not run
 ================================== ============================================
 check                              reason
 ================================== ============================================
-coverage (90% of lines and         Not in CI, because the two Verilator builds
-branches)                          take about 8 minutes. ``make coverage``
-                                   measured 90.2% of the RTL's line points and
-                                   96.7% of its branch points, with no
-                                   exclusions. The cover points of the test
-                                   plan are not yet tied to this figure.
+cover points of the test plan      ``make coverage`` (in CI) measured 93.8% of
+                                   the RTL's line points and 98.0% of its
+                                   branch points on ``ous_1r``, with no
+                                   exclusions, but the test plan's cover
+                                   points are not tied to that figure.
 make pnr, equivalence of the       Not run. Only synthesis and its timing have
 routed netlist, gate-level test    been run (``make synth``).
 formal proofs beyond the packer    Not written. The packer's size and drain
@@ -96,6 +95,11 @@ ous_2r under Verilator             The ous_2r testbench passes Verilator's lint
 Weaknesses
 ----------
 
+- The parallel-prefix adder is written out as a function in several
+  modules (``ous_acq_block``, ``ous_acq_est``, ``ous_acq_cordic``,
+  ``ous_tl_filter``) instead of one shared module with a width parameter.
+  The copies are the same logic and are covered by their units' tests, but
+  a fix to one must be made in all of them.
 - Readback sectors of the top-level tests place bit 0 on an NCO instant,
   as the target harness did before it started sectors at a random phase.
   Their sync-mark counts therefore do not show how often a sector at a

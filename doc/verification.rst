@@ -112,6 +112,8 @@ make target          what runs                      checks
                      on fixed seeds, two of them    against the models, with the bound checkers on
                      from a random register state
 ``test-top-vlt``     the same runs under Verilator  as above, with line coverage
+``coverage``         ``test-top-vlt`` and a         at least 90% of the RTL's line and branch
+                     summary of its coverage        points (93.8% and 98.0% in the last run)
 ``test-itp``         16 unit runs of ous_itp        every slot, lane, mu, index, epoch, P, C and S
                                                     against an independent model
 ``test-pck``         22 unit runs of ous_pck        every stream beat and event against an
@@ -140,6 +142,8 @@ make target          what runs                      checks
 ``targets-2r``       12 seeded two-reader sectors   as ``targets``, with the gain of two readers
                      through ous_2r in acquisition  over one
                      bypass
+``targets-2r-acq``   the 12 two-reader sectors with as ``targets-2r``, against the Python datapath
+                     acquisition and LMS on         with two-reader acquisition and LMS
 ``targets-selftest`` the harness self-test          channel, noise, interpolator, estimators, the
                                                     Cramer-Rao bound, the second reader and the
                                                     two-reader model

@@ -105,7 +105,8 @@ and `make study-wordlength`.
 | output SNR within 0.5 dB of the floating-point model | 1,254 of 2,000 sectors, missed | `make targets-full` |
 | sync index exact | 1,789 of 2,000 sectors | `make targets-full` |
 | `ous_2r` gain of two readers over one | 2.29 dB mean (model 1.89 dB), acquisition bypass | `make targets-2r-full` |
-| mutants | 30 rows, see `doc/verification.rst` | `make mutants` |
+| RTL line and branch coverage points by the `ous_1r` top-level tests | 93.8% and 98.0% | `make coverage` |
+| mutants | 24 of 30 killed, 4 proved equivalent, 2 waived as equivalent at the ports | `make mutants` |
 
 All target figures are at the requirements' 16 dB input SNR. The
 `ous_1r` figures come from a run with acquisition in front and LMS off,
