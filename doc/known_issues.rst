@@ -62,10 +62,12 @@ sync fractional phase within 612 of 2,000 sectors, median    The timing error at
 1/32 T                       0.051 T
 ============================ =============================== ==============================================
 
-``ous_2r`` misses the tracking, output SNR and sync targets in acquisition
-bypass too, in fewer sectors (``make targets-2r``, results page). Its loop
-runs on the one-reader gains with a delay of 12 beats instead of 9, which
-the harness has not retuned, and its acquisition targets are not measured.
+``ous_2r`` misses the tracking, output SNR and sync targets too, measured
+in acquisition bypass from a random start phase (``make targets-2r-full``,
+2,000 sectors): output SNR within 0.5 dB in 1,194 sectors, slips in 237,
+sync index exact in 1,603, tracking RMS met in 87. Its loop runs on the
+one-reader gains with a delay of 12 beats instead of 9, which the harness
+has not retuned, and its acquisition targets are not measured.
 
 Checks not run
 --------------

@@ -640,47 +640,43 @@ bench gives every sector, and the Python copy takes it so.
 ``make targets-2r-acq`` runs the same 12 sectors with acquisition in front
 and LMS on, and matches in all 12 as well.
 
-The full set and the clock-offset study below were measured with the
-earlier bench, which placed bit 0 on an NCO instant and did not reset the
-block between sectors, and have not been run again since. In that full set
-the Python copy matched the block in every sector.
+The full set below was run on the final bench, which resets the block and
+starts every sector at a random phase (``make targets-2r-full``), and the
+Python copy matched the block in all 2,000 sectors. The clock-offset study
+further down was measured with an earlier bench, which placed bit 0 on an
+NCO instant and did not reset the block between sectors, and has not been
+run again since.
 
-============================ ====================== ========================= =========================
-target                       requirement            reduced set, 12 sectors   full set, 2,000 sectors
-                                                                              (earlier bench)
-============================ ====================== ========================= =========================
-acquisition phase error      at most 4 % of T in    not measured, acquisition not measured, acquisition
-                             99 % of sectors        bypass                    bypass
-acquisition frequency error  at most 100 ppm in     not measured, acquisition not measured, acquisition
-                             99 % of sectors        bypass                    bypass
-tracking RMS timing error    at most 0.03 T         median 0.056 T, worst     median 0.045 T, worst
-                                                    0.12 T, met in 1 sector   0.35 T, met in 142 sectors
-cycle slips                  none                   none                      54 in 19 sectors
-output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 2 of 4, worst      met in 348 of 432, worst
-                             model                  loss 1.02 dB              loss 3.25 dB
-output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 4 of 4, worst      met in 863 of 888, worst
-                             model                  loss 0.30 dB              loss 7.68 dB
-output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 3 of 4, worst      met in 671 of 680, worst
-                             model                  loss 0.68 dB              loss 3.62 dB
-sync index                   exact                  exact in 11 of 12, no     exact in 1,981 of 2,000,
-                                                    mark in 1                 no mark in 17, off in 2
-sync fractional phase        within 1/32 T of the   met in 3 of 12, worst     met in 1,011 of 1,983,
-                             model                  0.27 T                    worst 54.11 T
-gain of two readers over     none (reported)        model 1.76 dB, block      model 1.89 dB, block
-one, mean                                           2.19 dB                   2.29 dB
-============================ ====================== ========================= =========================
+============================ ====================== ===============================
+target                       requirement            full set, 2,000 sectors
+============================ ====================== ===============================
+acquisition phase error      at most 4 % of T in    not measured, acquisition
+                             99 % of sectors        bypass
+acquisition frequency error  at most 100 ppm in     not measured, acquisition
+                             99 % of sectors        bypass
+tracking RMS timing error    at most 0.03 T         median 0.053 T without a slip,
+                                                    met in 87 sectors
+cycle slips                  none                   742 in 237 sectors
+output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 201 of 432, worst loss
+                             model                  11.63 dB
+output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 538 of 888, worst loss
+                             model                  11.13 dB
+output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 455 of 680, worst loss
+                             model                  10.47 dB
+sync index                   exact                  exact in 1,603 of 2,000, no
+                                                    mark in 306
+sync fractional phase        within 1/32 T of the   met in 459 of 2,000
+                             model
+gain of two readers over     none (reported)        model 1.89 dB, block 1.64 dB
+one, mean
+============================ ====================== ===============================
 
-The model's output SNR is 9.8 to 9.9 dB in every OSR band of the full set,
-against about 8 dB for one reader, and the sectors cover clock offsets up
-to 500 ppm. The second reader also steadies the loop. In the full set 19
-sectors slip, against 395 for ``ous_1r`` with the same seeds, and the 1,981
-sectors without a slip lose a median of 0.19 dB against the model (0.35 dB
-in the lowest OSR band, 0.13 dB in the highest). The RMS timing error of
-those sectors has a median of 0.045 T and is never below 0.022 T, so
-tracking still misses 0.03 T with the loop gains of the one-reader sets.
-Over the sectors without a slip, the block gains 1.0 to 8.3 dB (median
-2.1 dB) over reader 0 alone through the one-reader datapath, more than the
-model's 1.9 dB, because one reader alone also loses more to timing error.
+The model's output SNR is 9.8 dB in every OSR band of the full set, against
+about 7.9 dB for one reader, and the sectors cover clock offsets up to 500
+ppm. With the random start phase and no acquisition, the loop starts up to
+half a baud off and slips in 237 sectors (547 for ``ous_1r`` with
+acquisition in front on the same seeds), which costs most of the misses
+above. ``make targets-2r`` prints the same table for its 12 sectors.
 The least gain of the full set, -6.1 dB, is in a sector that slips.
 
 The clock-offset study of ``ous_2r`` (``make study-ppm-2r``, four sectors

@@ -104,13 +104,14 @@ and `make study-wordlength`.
 | cycle slips (target none) | in 547 of 2,000 sectors, missed | `make targets-full` |
 | output SNR within 0.5 dB of the floating-point model | 1,254 of 2,000 sectors, missed | `make targets-full` |
 | sync index exact | 1,789 of 2,000 sectors | `make targets-full` |
-| `ous_2r` gain of two readers over one | 2.29 dB mean (model 1.89 dB), acquisition bypass | `make targets-2r-full` |
+| `ous_2r` against the Python copy, 2,000 sectors | bit-exact in every sector; with acquisition and LMS on, bit-exact in the 12 sectors of the reduced set | `make targets-2r-full`, `make targets-2r-acq` |
+| `ous_2r` gain of two readers over one | 1.64 dB mean (model 1.89 dB), acquisition bypass | `make targets-2r-full` |
 | RTL line and branch coverage points by the `ous_1r` top-level tests | 93.8% and 98.0% | `make coverage` |
 | mutants | 24 of 30 killed, 4 proved equivalent, 2 waived as equivalent at the ports | `make mutants` |
 
 All target figures are at the requirements' 16 dB input SNR. The
 `ous_1r` figures come from a run with acquisition in front and LMS off,
-and the `ous_2r` figure from a run in acquisition
+and the `ous_2r` figures from a run in acquisition
 bypass. The loop gains are the target harness's programming, described
 with the study that chose them in `doc/results.rst`. Layout (`make pnr`),
 equivalence of the routed netlist and the gate-level test have not been
