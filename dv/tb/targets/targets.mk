@@ -18,13 +18,15 @@ TGT_BENCH := dv/tb/targets/targets.f
 TGT_BENCH_2R := dv/tb/targets/targets_2r.f
 TGT_CHANNEL := dv/tb/targets/chan.f
 
-# Step shift of the LMS runs of the target set
+# LMS step shift of every zone of the target set, empty for LMS off, and
+# the shift that targets-lms uses
+TGT_LMS ?=
 TGT_LMS_SHIFT ?= 3
 
 # ous_2r: the same seeded sectors with a second reader. The reduced set is
 # smaller than ous_1r's to keep CI short. These sets run in acquisition
 # bypass unless TGT2_BYPASS is 0, and TGT2_LMS sets a step shift to turn LMS
-# on, because neither path of ous_2r is checked in CI.
+# on. targets-2r-acq runs the reduced set with both.
 TGT2_SECTORS ?= 12
 TGT2_FULL_SECTORS ?= 2000
 TGT2_BYPASS ?= 1
@@ -48,22 +50,17 @@ endef
 targets:
 	@rm -rf $(TGT_DIR)/reduced && mkdir -p $(TGT_DIR)/reduced/dump
 	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" \
+	  $(if $(TGT_LMS),--lms $(TGT_LMS)) \
 	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/reduced/sectors.txt --designs $(TGT_DIR)/reduced/designs.json
 	$(call tgt_bench,$(TGT_DIR)/reduced)
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/reduced/dump \
 	  --designs $(TGT_DIR)/reduced/designs.json --expect $(TGT_SECTORS) --jobs $(TGT_JOBS) \
 	  --compare --summary $(TGT_DIR)/reduced/summary.json | tee $(TGT_DIR)/reduced/report.txt
 
-# The reduced set again with LMS on in every zone, against the same float model
+# The reduced set again with LMS on in every zone, against the same float
+# model, in a build folder of its own
 targets-lms:
-	@rm -rf $(TGT_DIR)/reduced_lms && mkdir -p $(TGT_DIR)/reduced_lms/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" \
-	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --lms $(TGT_LMS_SHIFT) --list $(TGT_DIR)/reduced_lms/sectors.txt \
-	  --designs $(TGT_DIR)/reduced_lms/designs.json
-	$(call tgt_bench,$(TGT_DIR)/reduced_lms)
-	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/reduced_lms/dump \
-	  --designs $(TGT_DIR)/reduced_lms/designs.json --expect $(TGT_SECTORS) --jobs $(TGT_JOBS) \
-	  --compare --summary $(TGT_DIR)/reduced_lms/summary.json | tee $(TGT_DIR)/reduced_lms/report.txt
+	@$(MAKE) --no-print-directory targets BUILD=$(BUILD)/lms TGT_LMS=$(TGT_LMS_SHIFT)
 
 # The group-fit cross-check of the timing error runs on the reduced set
 # only, because it takes more than half of the report's time
