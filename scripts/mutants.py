@@ -292,7 +292,9 @@ def prove_qualified(row, module, work, gate_file, valid):
 
     The valid output must match in every cycle after reset, and the other
     outputs must match whenever it is high, which is how the module's one
-    user reads them. The proof is unbounded (PDR) from a reset.
+    user reads them. The proof is unbounded from a reset: k-induction to
+    depth 24, which closes on a pipeline without feedback, with PDR beside
+    it, after the logic the two copies share is merged.
     """
     root = os.getcwd()
     include = os.path.join(root, "rtl", "include")
