@@ -242,56 +242,101 @@ Step, phase and the instants of a beat
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The NCO holds the step ``S`` (24-bit unsigned, 2.22 format, samples per
-baud), the phase ``P`` (25-bit unsigned, 3.22, the position of the next
-instant in the current beat, always in [0, 8)), a carry ``C`` (26-bit signed,
-3.22) and the epoch ``E`` (4 bits). Values below are in units of 2^-22 sample.
+baud), the phase ``P`` (25-bit unsigned, 3.22, the position of the first
+instant of the current beat, always in [0, 8)), the epoch ``E`` (4 bits) and
+the tracking reference ``S_0`` (24 bits, the step at the start of tracking).
+Values below are in units of 2^-22 sample.
 
-After reset ``S`` is 2.0 (``OUS_STEP_RESET``), and ``P``, ``C`` and ``E`` are 0.
-The baud and sample indexes are undefined until the first start beat. The
-NCO registers the multiples of the zone step one cycle ahead of the start
-beat, which is safe because the capture lock keeps the staging steady from
-the rise until every unit has captured.
+After reset ``S`` and ``S_0`` are 2.0 (``OUS_STEP_RESET``), and ``P`` and
+``E`` are 0. The baud and sample indexes are undefined until the first start
+beat. The NCO registers the multiples of the zone step one cycle ahead of the
+start beat, which is safe because the capture lock keeps the staging steady
+from the rise until every unit has captured.
 A zone-error beat is not a start beat for the NCO or any later unit. It is
 treated as a beat that is not active.
 
 For NCO beat ``t`` the step in use is ``T``: the zone step ``STEP`` on a
 start beat, clamped to [OUS_STEP_MIN, OUS_STEP_MAX], otherwise the value of
-``S``. The instants are::
+``S``. The regular instants are::
 
-    c_j = P + j * T        for j = 0 .. 7
-    n   = number of j with c_j < 8 * 2^22     (1 .. 7)
+    c_j = P + j * T        for j = 0 .. 8
+    n_0 = number of j with c_j < 8 * 2^22     (1 .. 7)
+    Q   = c_(n_0) - 8 * 2^22                  (in [0, T))
 
-Instant ``j < n`` lies in lane ``floor(c_j / 2^22)`` with
-``mu = (c_j >> 16) & 63``, the top six fractional bits, truncated. Because
-``T`` is at least ``OUS_STEP_MIN`` (8/7 sample, rounded up), a lane holds at
-most one instant and ``n`` is at most 7.
+``Q`` is where the next instant would fall, counted from the start of the
+next beat. The adjustment ``A`` of the beat moves that instant and every
+later one::
 
-Next phase. With ``Q = c_n - 8 * 2^22`` (in [0, T)), the adjustment ``A``
-and the carry::
+    V = Q + A                                  (signed)
 
-    V      = Q + A + C                          (signed)
-    U      = 8 * 2^22 - T - OUS_PHASE_GUARD     (guard is 1/64 sample)
-    P_next = min(max(V, 0), U)
-    C_next = sat_26(V - P_next)
+- If ``V >= 0`` the beat keeps its ``n = n_0`` instants, and ``P_next = V``.
+- If ``V < 0`` the moved instant still lies inside this beat, at
+  ``c_(n_0) + A``. The beat delivers it as one more instant, so
+  ``n = n_0 + 1``, and ``P_next = V + T``.
 
-so the first instant of the next beat is never before that beat starts.
-The part of ``A`` that the clamp holds back is kept in ``C`` and applied on
-the following beats, so phase is never lost. ``A``, ``dS`` and ``C`` act only
-on active beats. On any other beat, the start beat included, they are
-treated as 0, so ``P_next = Q``, ``C`` is cleared, and ``S`` keeps its value
-(apart from the start-beat load). On an active beat with hold, ``A`` and
-``dS`` are 0 but ``C`` still acts. The start beat therefore begins at ``P < 3.75`` samples,
-and every active beat has at least two instants.
+Every instant is therefore placed where the adjustment puts it, within the
+beat it reaches or the next one, and nothing is carried further. Instant
+``j < n`` lies in lane ``floor(x_j / 2^22)`` with ``mu = (x_j >> 16) & 63``,
+the top six fractional bits, truncated, where ``x_j = c_j`` for the regular
+instants and ``x_(n_0) = c_(n_0) + A`` for the extra one.
+
+``A`` is 0 on every beat that is not active, on the start beat and on an
+active beat with hold. On the hand-off beat of acquisition it is the jump
+(below). Otherwise it is the loop filter's adjustment for the beat, which
+the NCO saturates to ``sat_20(A)``, so ``|A| <= 1/8`` sample. The bounds
+that follow from this are used throughout:
+
+- ``OUS_STEP_MIN`` is 65/56 sample (0x4A4925, rounded up), so
+  ``c_(n_0) + A`` lies at least ``T - 1/8 > 1`` sample after ``c_(n_0 - 1)``
+  and never shares its lane, and ``c_7 + A >= 8 * 2^22``, so ``n`` never
+  exceeds 7. A step of exactly 8/7 would leave no room for an instant to
+  move earlier, because a beat carries at most 7 instants.
+- ``P_next`` is below ``T + 1/8``, and ``OUS_STEP_MAX`` is 3.75, so
+  ``P_next + S < 8 * 2^22`` and every active beat has at least two instants.
+
+For example, at ``T = 2.0`` with ``P = 0`` the instants are 0, 2, 4 and 6,
+and ``Q = 0``. An adjustment of -0.05 sample gives ``V = -0.05``: the beat
+delivers a fifth instant at 7.95 (lane 7, ``mu = 60``) and the next beat
+starts at ``P = 1.95``.
+
+On the hand-off beat the jump ``J`` (in [-S_a/2, S_a/2], see Acquisition)
+is applied modulo the new step::
+
+    V      = Q + J
+    m      = the integer (-1, 0 or +1) with  0 <= V + m * S_a < S_a
+    P_next = V + m * S_a,   n = n_0
+
+so the first instant of the next beat is the corrected instant that falls
+in [0, S_a) of that beat. When ``m = +1`` the jump skips the baud that
+would have fallen before the beat, and when ``m = -1`` the next beat serves
+again the baud whose instant the jump moved past the beat start, both in
+the preamble. The baud index follows the baud served (see below). Because
+``P_next < S_a <= 3.75``, the next beat has at least two instants.
 
 Step update at the end of beat ``t``, first match wins:
 
-1. start beat: ``S`` = the clamped ``STEP``, also under hold. A clamp raises
-   the STEP_SAT status bit;
+1. start beat: ``S`` = the clamped ``STEP``, also under hold, and
+   ``S_0 = S``. A clamp raises the STEP_SAT status bit;
 2. hold flag of beat ``t`` set: ``S`` unchanged;
-3. hand-off beat of acquisition: ``S`` = the estimate ``S_a``;
-4. active beat: ``S = S + dS``, clamped to [OUS_STEP_MIN, OUS_STEP_MAX]. A
-   clamp raises the STEP_SAT status bit;
+3. hand-off beat of acquisition: ``S`` = the estimate ``S_a``, and
+   ``S_0 = S_a``;
+4. active beat: ``S = limit(S + dS)``, below;
 5. otherwise ``S`` is unchanged.
+
+The limit of rule 4 applies the zone's frequency limit ``L`` (zone word
+FREQ_LIM) around ``S_0`` and then the legal range::
+
+    X = S + dS
+    Y = clamp(X, S_0 - L, S_0 + L)      only with FREQ_LIM enabled, else X
+    S = clamp(Y, OUS_STEP_MIN, OUS_STEP_MAX)
+
+``Y != X`` raises the FREQ_LIM status bit and ``S != Y`` raises STEP_SAT;
+both can be raised by one update. ``S_0`` and ``L`` stay fixed from the
+start of tracking to the next start beat, so the limit holds through gear
+shifts, coast and a change of ``zone_sel`` during the sector. Under hold
+``S`` is unchanged, as rule 2 says, so the coast invariant holds with the
+limit too. In bypass mode and after an acquisition failure tracking starts
+from the zone step, which is ``S_0``.
 
 ``A`` and ``dS`` for beat ``t`` come from the loop filter (below). They are
 0 when the loop result for beat ``t`` is absent or discarded, and when beat
@@ -303,7 +348,10 @@ Epochs, baud index and tracking
 ``E`` increments (modulo 16) on each start beat and at a zero-phase start
 (never on a zone-error beat);
 the beat carries the new value. The baud index of the first instant of a
-start beat is 0, and each active beat adds its ``n``. Beats that are not
+start beat is 0, and each active beat adds its ``n``. The hand-off beat
+adds ``n + m``, with ``m`` from the jump rule above, so the baud index keeps
+counting the bauds of the written grid across a skipped or repeated
+preamble baud. Beats that are not
 active deliver no bauds (``n`` is reported as 0), although the NCO keeps
 running. The sample index of lane 0 of the start beat is 0 and advances by
 8 per beat (16 bits, wrapping), so the timestamp of a baud is
@@ -410,7 +458,7 @@ unless BYPASS is set in ACQ_MODE, in which case the unit does nothing and
 the loop closes at HANDOFF as described above.
 
 The loop is open until the hand-off, so the NCO runs at the clamped zone
-step ``S_z = clamp(STEP, OUS_STEP_MIN, OUS_STEP_MAX)`` with ``A = C = 0``.
+step ``S_z = clamp(STEP, OUS_STEP_MIN, OUS_STEP_MAX)`` with ``A = 0``.
 Baud ``k`` of the sector then lies at ``P_s + k * S_z`` (units of 2^-22
 sample) from lane 0 of the start beat, where ``P_s`` is ``P`` on the start
 beat.
@@ -678,8 +726,8 @@ jump, in units of 2^-22 sample, is::
 
     J = ((-e) * S_a + 2^15) >>> 16          |J| <= S_a / 2
 
-On the hand-off beat the NCO uses ``A = J`` in place of a loop result, and
-the clamp and carry rules of the NCO apply to it as to any adjustment. At
+On the hand-off beat the NCO uses ``A = J`` in place of a loop result,
+reduced modulo ``S_a`` as the NCO section gives it. At
 the end of the beat ``S`` takes ``S_a`` (rule 3 of the step update), and
 ``E`` increments. Beat ``t + 1`` carries the new epoch. It is the zero-phase
 start and the first tracking beat, and every later beat of the sector is

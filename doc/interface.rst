@@ -194,6 +194,8 @@ bit name        set when
 7   STEP_SAT    the NCO step is clamped to its legal range
 8   HOLD        hold is asserted on an active beat
 9   COPY_DONE   a staging copy completes
+10  FREQ_LIM    a loop update of the NCO step is held at the zone's
+                frequency limit
 === =========== =============================================================
 
 SEQ_STATUS fields: [3:0] staged zone, [4] staged zone valid, [5] stale,
@@ -292,6 +294,8 @@ STATUS.CLOSE_LOST   close of end beat ``e`` lost           ``e + 38``
 STATUS.STEP_SAT     zone step clamped on the start beat,   ``r + 29`` or
                     or loop update of active ADC beat      ``b + 29``
                     ``b`` clamped
+STATUS.FREQ_LIM     loop update of active ADC beat ``b``   ``b + 29``
+                    held at the frequency limit
 NCO_STEP            zone step loaded by the start beat, or ``r + 29`` or
                     loop update of active ADC beat ``b``   ``b + 29``
 STATUS.HOLD         hold on active ADC beat ``b``          ``b + 4``
@@ -355,7 +359,8 @@ ACQ_STEP  [23:0]  estimated step ``S_a``, 2.22, when the estimate was valid
           [28]    failure at the sector end
 ACQ_PHASE [31:0]  jump ``J`` in 2^-22 sample, signed, when the estimate was
                   valid and the beat was ``s + 8`` or later (the value
-                  applied on a hand-off, before the NCO's clamp)
+                  applied on a hand-off, before the NCO reduces it modulo
+                  ``S_a``)
 ACQ_MAG   [15:0]  ``MAG``, about 1.6468 ``|D|`` / 2^16, saturated
           [22:16] accepted blocks ``N``
           [28:23] pairs in the window
@@ -400,7 +405,10 @@ word  name       fields
                  1/64 sample, within -128 to +128 (clamped to it)
 21-25 JEQ_TAP    word 21+i: joint tap m = i-2 of reader 0 in [9:0], of
                  reader 1 in [25:16], signed, 8 fractional bits
-26-31            reserved, kept as storage
+26    FREQ_LIM   [15:0] frequency limit ``L``, 2^-22 sample, [16] enable.
+                 The loop keeps the step within ``L`` of the step at the
+                 start of tracking
+27-31            reserved, kept as storage
 ===== ========== ===========================================================
 
 ``ous_1r`` ignores words 20 to 25. The datapath specification gives how
