@@ -247,6 +247,13 @@ instant of the current beat, always in [0, 8)), the epoch ``E`` (4 bits) and
 the tracking reference ``S_0`` (24 bits, the step at the start of tracking).
 Values below are in units of 2^-22 sample.
 
+Two counts of bauds are used below. Baud ``k`` of a sector, in the
+slicer, detector, joint equalizer and LMS sections, is the ``k``-th sample
+that the interpolator delivers in the sector (from 0). The baud index,
+which the stamps, the gears and the sync window use, counts the bauds of
+the written grid. The two are equal up to a hand-off and differ by the
+hand-off's ``m`` after it.
+
 After reset ``S`` and ``S_0`` are 2.0 (``OUS_STEP_RESET``), and ``P`` and
 ``E`` are 0. The baud and sample indexes are undefined until the first start
 beat. The NCO registers the multiples of the zone step one cycle ahead of the
@@ -300,18 +307,39 @@ delivers a fifth instant at 7.95 (lane 7, ``mu = 60``) and the next beat
 starts at ``P = 1.95``.
 
 On the hand-off beat the jump ``J`` (in [-S_a/2, S_a/2], see Acquisition)
-is applied modulo the new step::
+takes the place of ``A``, and from the moved instant on the instants are
+spaced by the new step ``S_a``. With ``V = Q + J``, the first case that
+holds decides:
 
-    V      = Q + J
-    m      = the integer (-1, 0 or +1) with  0 <= V + m * S_a < S_a
-    P_next = V + m * S_a,   n = n_0
+==================================== ======= ============= ===========
+case                                 ``n``   ``P_next``    ``m``
+==================================== ======= ============= ===========
+``0 <= V < 8 * 2^22 - S_a``          n_0     V             0
+``V >= 8 * 2^22 - S_a``              n_0     V - S_a       -1
+``V < 0``, ``n_0 <= 6`` and the      n_0 + 1 V + S_a       0
+moved instant ``c_(n_0) + J`` lies
+in a later lane than ``c_(n_0 - 1)``
+``V < 0`` otherwise                  n_0     V + S_a       +1
+==================================== ======= ============= ===========
 
-so the first instant of the next beat is the corrected instant that falls
-in [0, S_a) of that beat. When ``m = +1`` the jump skips the baud that
-would have fallen before the beat, and when ``m = -1`` the next beat serves
-again the baud whose instant the jump moved past the beat start, both in
-the preamble. The baud index follows the baud served (see below). Because
-``P_next < S_a <= 3.75``, the next beat has at least two instants.
+In the first and third rows every baud gets exactly one instant, as with a
+loop adjustment. The other two rows are the only places where the stream
+and the written grid part. With ``m = +1`` the moved instant of baud ``k'``
+cannot be placed in this beat (its lane is taken, or the beat holds 7
+instants already), so that preamble baud gets no sample. With ``m = -1``
+the moved instant is so late that the next beat would hold only one
+instant, so the next beat starts one step earlier and serves again the
+baud of the beat's last instant. ``V < S + S_a / 2`` on a hand-off, so
+``m = -1`` needs a step above about 3.2 samples. In every row
+``P_next + S_a < 8 * 2^22``, so the next beat has at least two instants.
+The baud index adds ``n + m`` on the hand-off beat (see below), so it keeps
+counting the bauds of the written grid, and ``m`` is reported in ACQ_STEP.
+
+For example, at ``S = S_a = 2.0`` with ``P = 0.3`` the instants of the
+hand-off beat are 0.3, 2.3, 4.3 and 6.3, and ``Q = 0.3``. A jump of -0.5
+sample gives ``V = -0.2``. The moved instant at 7.8 lies in lane 7, after
+lane 6 of the instant at 6.3, so the beat delivers 5 instants and the next
+beat starts at 1.8 with ``m = 0``.
 
 Step update at the end of beat ``t``, first match wins:
 
@@ -349,8 +377,8 @@ Epochs, baud index and tracking
 (never on a zone-error beat);
 the beat carries the new value. The baud index of the first instant of a
 start beat is 0, and each active beat adds its ``n``. The hand-off beat
-adds ``n + m``, with ``m`` from the jump rule above, so the baud index keeps
-counting the bauds of the written grid across a skipped or repeated
+adds ``n + m``, with ``m`` from the hand-off rule above, so the baud index
+keeps counting the bauds of the written grid across a skipped or repeated
 preamble baud. Beats that are not
 active deliver no bauds (``n`` is reported as 0), although the NCO keeps
 running. The sample index of lane 0 of the start beat is 0 and advances by
@@ -439,12 +467,13 @@ timestamp of baud ``k``.
 With sync enabled, a sector in which no mark was accepted by the time the
 window closes, or by its end (whether or not the window ever opened), is a
 sync miss. The miss is decided at the first of these two moments: after the beat whose
-bauds bring the baud count to ``start + length`` (a 17-bit sum, so a window
+first baud index plus its count ``n`` reaches ``start + length`` (a 17-bit sum, so a window
 that reaches past the 16-bit index never closes before the end beat), or on
 the end beat. A
 miss marks the sector bad. With sync disabled there is no mark and no miss,
 and a zone-error sector has no verdict. The window compares use the 16-bit
-baud index.
+baud index. A baud index that a hand-off with ``m = -1`` repeats is
+compared again, like any baud, while the window is open.
 
 Acquisition (ous_acq)
 ---------------------
@@ -714,8 +743,10 @@ make block ``m_end`` invalid, so hold defers the hand-off by growing the
 window, or when it falls on the beats from ``s + 8`` on that follow an
 early window.
 
-For the hand-off beat ``t``, the first baud that the new timing serves is
-``k' = k(t + 1)``. The phase of the preamble at that baud, against the
+For the hand-off beat ``t``, the jump is aimed at baud ``k' = k(t + 1)``,
+the baud of the first instant after the beat's regular instants. The
+first baud that the new timing serves is ``k' + m`` (``m`` from the NCO's
+hand-off rule). The phase of the preamble at baud ``k'``, against the
 reference, is::
 
     du = us8 + 256 k' - ubar                                (signed)
@@ -774,8 +805,9 @@ packer closes the sector, so the TLAST beat carries it.
 The hand-off baud ``k'`` is at most ``k_a + 1 + 8 / S_z``, with
 ``k_a = N_s + (m_end + 1) B``, when no hold defers it and the window ends
 after beat ``s + 7``. With the settle and
-window at most 112 bauds together, the hand-off is within baud 120 down to
-OSR 1.25.
+window at most 112 bauds together, ``k'`` is at most 119 at OSR 1.25, and
+the first baud served after the jump is at most 120, which is the
+deadline with no margin when ``m = +1``.
 
 Packer and FIFO (ous_pck)
 -------------------------

@@ -357,6 +357,12 @@ ACQ_STEP  [23:0]  estimated step ``S_a``, 2.22, when the estimate was valid
           [26]    failure at the deadline
           [27]    failure on low ``|D|`` (``MAG`` below its minimum)
           [28]    failure at the sector end
+          [30:29] ``m`` of the hand-off, two's complement (+1: a preamble
+                  baud got no sample, -1: one got two). After the
+                  hand-off, the baud with index ``i`` is sample ``i - m``
+                  of the sector's stream, counted from 0. Written at the
+                  end of ``t + 27``, one cycle after the other fields
+                  (read new from ``t + 28``), and 0 without a hand-off
 ACQ_PHASE [31:0]  jump ``J`` in 2^-22 sample, signed, when the estimate was
                   valid and the beat was ``s + 8`` or later (the value
                   applied on a hand-off, before the NCO reduces it modulo
