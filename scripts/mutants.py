@@ -6,10 +6,12 @@ line's fault from a fixed list of operators, and appends rows to the table.
 run:  applies each row to a copy of the repository and runs its test there.
 """
 import argparse
+import concurrent.futures
 import csv
 import json
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -147,6 +149,51 @@ def fresh_copy(root, copy):
     shutil.copytree(root, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
 
 
+def make_command(copy, test):
+    """make in a copy for a test column: a target, maybe with variables."""
+    return ["make", "--no-print-directory", "-C", copy] + shlex.split(test)
+
+
+def baseline_check(root, work, test, index):
+    copy = os.path.join(work, f"baseline{index}")
+    fresh_copy(root, copy)
+    check = subprocess.run(make_command(copy, test), capture_output=True, text=True)
+    shutil.rmtree(copy, ignore_errors=True)
+    return check.returncode == 0
+
+
+def run_row(root, work, row, timeout):
+    """Applies one row to its own copy and runs its test there."""
+    copy = os.path.join(work, f"m{row['id']}")
+    fresh_copy(root, copy)
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
+        # The file moved on: follow the line if its text is still there once
+        matches = [i for i, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
+        if len(matches) != 1:
+            return "stale", ""
+        index = matches[0]
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    build = subprocess.run(make_command(copy, "compile"), capture_output=True, text=True)
+    if build.returncode != 0:
+        return "no-build", ""
+    start = time.time()
+    try:
+        test = subprocess.run(make_command(copy, row["test"]), capture_output=True, text=True, timeout=timeout)
+        status = "killed" if test.returncode != 0 else "survived"
+    except subprocess.TimeoutExpired:
+        status = "survived (time-out)"
+    took = time.time() - start
+    if status == "killed":
+        shutil.rmtree(copy, ignore_errors=True)
+    return status, f"{took:.0f}s"
+
+
 def run(args):
     rows = read_table()
     if args.ids:
@@ -155,79 +202,43 @@ def run(args):
     root = os.getcwd()
     work = os.path.join(root, "build", "mutants")
     os.makedirs(work, exist_ok=True)
+    jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
     killed = survived = waived = 0
     results = []
 
     # Every test must pass on an unmutated copy, or its kills mean nothing
-    baseline = {}
-    for test in sorted({row["test"] for row in rows}):
-        copy = os.path.join(work, "baseline")
-        fresh_copy(root, copy)
-        check = subprocess.run(
-            ["make", "--no-print-directory", "-C", copy, test], capture_output=True, text=True
-        )
-        baseline[test] = check.returncode == 0
+    tests = sorted({row["test"] for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        checks = {test: pool.submit(baseline_check, root, work, test, index) for index, test in enumerate(tests)}
+        baseline = {test: future.result() for test, future in checks.items()}
+    for test in tests:
         print(f"baseline {test}: {'passes' if baseline[test] else 'FAILS'}")
-        shutil.rmtree(copy, ignore_errors=True)
 
+    judged = []
     for row in rows:
         if row["note"].startswith("waived") or row["note"].startswith("equivalent"):
             waived += 1
             results.append((row["id"], "waived", row["note"]))
             print(f"mutant {row['id']}: {row['note']}")
-            continue
-        if not baseline[row["test"]]:
+        elif not baseline[row["test"]]:
             print(f"mutant {row['id']}: {row['test']} fails unmutated, not judged")
             results.append((row["id"], "not judged", ""))
             survived += 1
-            continue
-        copy = os.path.join(work, f"m{row['id']}")
-        fresh_copy(root, copy)
-        path = os.path.join(copy, row["file"])
-        with open(path) as handle:
-            lines = handle.readlines()
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
-            # The file moved on: follow the line if its text is still there once
-            matches = [i for i, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
-            if len(matches) != 1:
-                print(f"mutant {row['id']}: line gone, row stale")
-                results.append((row["id"], "stale", ""))
-                survived += 1
-                continue
-            index = matches[0]
-        lines[index] = lines[index].replace(row["old"], row["new"], 1)
-        with open(path, "w") as handle:
-            handle.writelines(lines)
-        build = subprocess.run(
-            ["make", "--no-print-directory", "-C", copy, "compile"],
-            capture_output=True,
-            text=True,
-        )
-        if build.returncode != 0:
-            print(f"mutant {row['id']}: does not build")
-            results.append((row["id"], "no-build", ""))
-            survived += 1
-            continue
-        start = time.time()
-        try:
-            test = subprocess.run(
-                ["make", "--no-print-directory", "-C", copy, row["test"]],
-                capture_output=True,
-                text=True,
-                timeout=args.timeout,
-            )
-            status = "killed" if test.returncode != 0 else "survived"
-        except subprocess.TimeoutExpired:
-            status = "survived (time-out)"
-        took = time.time() - start
-        if status == "killed":
-            killed += 1
-            shutil.rmtree(copy, ignore_errors=True)
         else:
-            survived += 1
-        results.append((row["id"], status, f"{took:.0f}s"))
-        print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {status} in {took:.0f}s")
+            judged.append(row)
+
+    # The rows side by side, each in a copy of its own
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [(row, pool.submit(run_row, root, work, row, args.timeout)) for row in judged]
+        for row, future in futures:
+            status, took = future.result()
+            if status == "killed":
+                killed += 1
+            else:
+                survived += 1
+            results.append((row["id"], status, took))
+            print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {status} {took}".rstrip())
+
     with open(os.path.join(work, "results.tsv"), "w") as handle:
         for result in results:
             handle.write("\t".join(result) + "\n")
@@ -359,6 +370,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=0, help="rows at once, half the cores by default")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("id")
     prove_parser.add_argument("--valid", default="", help="compare the other outputs only while this one is high")

@@ -1,20 +1,57 @@
 #!/usr/bin/env bash
-# Runs make targets one by one and adds up their pass/fail lines.
+# Runs make targets side by side and adds up their pass/fail lines.
 # A target without a summary line counts as one check; any target that
-# exits non-zero counts as failed.
+# exits non-zero counts as failed. CHECK_JOBS targets run at once (half the
+# cores by default, because most targets run two simulators of their own).
 set -u
 build=${BUILD:-build}
 mkdir -p "$build/ci"
+cores=$(nproc 2>/dev/null || echo 2)
+jobs=${CHECK_JOBS:-$(( cores / 2 ))}
+[ "$jobs" -ge 1 ] || jobs=1
+
+# One target: its log, its exit status and its wall time
+run_one() {
+  local target=$1
+  local log="$build/ci/$target.log"
+  local start
+  start=$(date +%s)
+  make --no-print-directory "$target" >"$log" 2>&1
+  echo "$? $(( $(date +%s) - start ))" >"$build/ci/$target.status"
+}
+
+# Start targets in the order given while fewer than $jobs run
+begin=$(date +%s)
+rm -f "$build"/ci/*.status
+running=()
+for target in "$@"; do
+  while [ "${#running[@]}" -ge "$jobs" ]; do
+    wait -n 2>/dev/null || true
+    still=()
+    for pid in "${running[@]}"; do
+      kill -0 "$pid" 2>/dev/null && still+=("$pid")
+    done
+    running=("${still[@]}")
+  done
+  echo "start $target"
+  run_one "$target" &
+  running+=("$!")
+done
+wait
+
+# Verdicts in the order given
 passed=0
 failed=0
 failed_targets=()
-
 for target in "$@"; do
   log="$build/ci/$target.log"
-  start=$(date +%s)
-  make --no-print-directory "$target" >"$log" 2>&1
-  status=$?
-  took=$(( $(date +%s) - start ))
+  if [ -f "$build/ci/$target.status" ]; then
+    read -r status took <"$build/ci/$target.status"
+  else
+    status=1
+    took=0
+    echo "no exit status for $target" >>"$log"
+  fi
   summary=$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ -n "$summary" ]; then
     p=$(sed -E 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\2/' <<<"$summary")
@@ -40,6 +77,7 @@ for target in "$@"; do
   fi
 done
 
+echo "wall time $(( $(date +%s) - begin ))s for $# targets, $jobs at once on $cores cores"
 if [ "${#failed_targets[@]}" -ne 0 ]; then
   echo "failed targets: ${failed_targets[*]}"
 fi
