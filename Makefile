@@ -93,3 +93,9 @@ coverage: test-top-vlt
 .PHONY: mutant-prove
 mutant-prove:
 	@python3 scripts/mutants.py prove $(ID) $(if $(VALID),--valid $(VALID))
+
+# RAM wrappers on the platform macros' simulation models
+include dv/macro/macro.mk
+
+CI_TARGETS += test-top-macro test-top-macro-2r
+test: test-top-macro test-top-macro-2r
