@@ -16,3 +16,7 @@ elab_run = $(ELAB_BIN) lint --top $(2) --rules chip --no-latches -f $(1) > $(3) 
 synth_run = tools/synth.sh $(1) $(2) $(3) $(4)
 
 TOOL_VERSIONS = $(SIM_BIN) --version; $(ELAB_BIN) --version
+
+# Gate-level simulation of a netlist on cell models, zero delay with paths
+# and timing checks off: $(call gate_sim_run,FILELIST,NETLIST,CELLS,TOP,SEED,EXTRA)
+gate_sim_run = $(SIM_BIN) sim --timescale 1ns/1ps -nospecify -f $(1) $(2) $(addprefix -v ,$(3)) --top $(4) --seed $(5) $(6)
