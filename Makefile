@@ -99,3 +99,6 @@ include dv/macro/macro.mk
 
 CI_TARGETS += test-top-macro test-top-macro-2r
 test: test-top-macro test-top-macro-2r
+
+# Gate-level simulation of the synthesized ous_1r, outside CI
+include dv/gate/gate.mk
