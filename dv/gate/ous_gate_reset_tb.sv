@@ -75,11 +75,23 @@ module ous_gate_reset_tb;
     if (watching) begin
       samples++;
       if ($isunknown({axis_tvalid, axis_tlast, axis_tkeep, apb_pready, apb_pslverr, irq}))
-        fail($sformatf("unknown control output: TVALID %b TLAST %b TKEEP %b PREADY %b PSLVERR %b irq %b",
-                       axis_tvalid, axis_tlast, axis_tkeep, apb_pready, apb_pslverr, irq));
+        fail($sformatf(
+             "unknown control output: TVALID %b TLAST %b TKEEP %b PREADY %b PSLVERR %b irq %b",
+             axis_tvalid,
+             axis_tlast,
+             axis_tkeep,
+             apb_pready,
+             apb_pslverr,
+             irq
+             ));
       if (in_reset && {axis_tvalid, axis_tlast, apb_pready, irq} !== 4'b0000)
-        fail($sformatf("in reset: TVALID %b TLAST %b PREADY %b irq %b", axis_tvalid, axis_tlast,
-                       apb_pready, irq));
+        fail($sformatf(
+             "in reset: TVALID %b TLAST %b PREADY %b irq %b",
+             axis_tvalid,
+             axis_tlast,
+             apb_pready,
+             irq
+             ));
     end
   end
 
@@ -117,7 +129,7 @@ module ous_gate_reset_tb;
     rst_n = 1'b1;
     @(posedge clk);
     #0.2;
-    apb_psel = 1'b1;
+    apb_psel  = 1'b1;
     apb_paddr = OUS_REG_ID;
     @(posedge clk);
     #0.2;

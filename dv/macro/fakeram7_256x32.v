@@ -11,7 +11,7 @@ module fakeram7_256x32 (
   localparam integer WIDTH = 32;
   localparam integer DEPTH = 256;
 
-  reg     [WIDTH-1:0] mem       [0:DEPTH-1];
+  reg     [WIDTH-1:0] mem  [0:DEPTH-1];
   integer             word;
 
   // Every enabled cycle reads, and a write returns the old word. A cycle

@@ -14,7 +14,7 @@ module fakeregfile_64x64 (
   localparam integer WIDTH = 64;
   localparam integer DEPTH = 64;
 
-  reg     [WIDTH-1:0] mem       [0:DEPTH-1];
+  reg     [WIDTH-1:0] mem  [0:DEPTH-1];
   integer             word;
 
   // Write port, a mask bit of one writes its bit. An unknown enable or
