@@ -81,7 +81,12 @@ cover points of the test plan      ``make coverage`` (in CI) measured 93.8% of
                                    exclusions, but the test plan's cover
                                    points are not tied to that figure.
 make pnr, equivalence of the       Not run. Only synthesis and its timing have
-routed netlist, gate-level test    been run (``make synth``).
+routed netlist                     been run (``make synth``).
+gate-level test of a routed        ``make gate`` runs the synthesized netlist
+netlist and of ous_2r              of ous_1r only, with zero delays and no
+                                   timing checks. No routed netlist exists
+                                   yet, and the netlist of ous_2r is not
+                                   simulated.
 formal proofs beyond the packer    Not written. The packer's size and drain
                                    properties are bounded at 14 and 16 cycles;
                                    order is proved for every depth.
@@ -119,9 +124,22 @@ Weaknesses
   an edge. With the edge at time 0, one seed kept PREADY high from the edge
   to the first clock, as the simulator clears a flop whose asynchronous
   reset never changed only on a clock edge.
-- The fakeregfile macro of the output FIFO is taken as active-high write
-  and read enables with a write mask of ones. The platform has no matching
-  simulation model, so the mapping has not been simulated.
+- The macro models in dv/macro are written from our reading of the
+  platform's views. The platform's Verilog view of
+  ``fakeregfile_64x64`` has the pins of a one-port RAM, not those of its
+  LEF and Liberty views, and the Verilog views of both macros OR the write
+  data into the word. Our models use the LEF and Liberty pins and write the
+  word. No view gives the sense of ``wmask_in``, and the models take a 1 as
+  writing its bit. If the macro took a 0 as writing, the wrapper's mask of
+  ones would write nothing.
+- The wrappers' flop arrays and the macros differ in two ways that no user
+  of the wrappers depends on today. With its enable low, a flop array holds
+  its last read, and a macro's output is unknown. A read of the word being
+  written in the same cycle returns the old word from the flop array and is
+  unknown on ``fakeregfile_64x64``. The FIFO ties its read enable high and
+  takes such a word from its bypass register, and ``ous_ctl`` reads the
+  zone table only in the cycle after an enabled one. The macro runs pass
+  with these unknowns in the models.
 - ACQ_STEP, ACQ_PHASE and ACQ_MAG are compared by the top-level scoreboard
   within a window of 4 cycles, although the interface specification gives
   the cycle in which they are written. The other registers set by internal

@@ -150,6 +150,110 @@ make target          what runs                      checks
 ``mutants``          one-line RTL faults            each must make its test fail
 ==================== ============================== =================================================
 
+RAM macros
+----------
+
+In synthesis, with ``OUS_MACROS`` defined, the sample RAM of the output FIFO
+is the platform's ``fakeregfile_64x64`` and the zone table is four
+``fakeram7_256x32``. The platform has no simulation model that fits the
+first: its Verilog view has the one-port pins of the SRAMs, not the pins of
+its LEF and Liberty views. We wrote a model of each macro (dv/macro) from
+those views.
+
+=================== ======================= ==============================================
+macro               pins                    behaviour of the model
+=================== ======================= ==============================================
+fakeregfile_64x64   write port ``wclk``,    write on the rising edge of ``wclk`` with
+                    ``wen_in``,             ``wen_in`` high, each ``wmask_in`` bit of 1
+                    ``waddr_in``,           writing its bit; read on the rising edge of
+                    ``wdata_in``,           ``rclk`` with ``ren_in`` high into an output
+                    ``wmask_in``; read port register; output unknown after a cycle with
+                    ``rclk``, ``ren_in``,   ``ren_in`` low, and in the written bits when
+                    ``raddr_in``,           both ports hit one word in one cycle
+                    ``rdata_out``
+fakeram7_256x32     ``clk``, ``ce_in``,     read on every rising edge with ``ce_in`` high
+                    ``we_in``, ``addr_in``, and write as well with ``we_in`` high, the
+                    ``wd_in``, ``rd_out``   read returning the old word; output unknown
+                                            after a cycle with ``ce_in`` low
+=================== ======================= ==============================================
+
+Both enables are active high, as in the Verilog views, while the Liberty
+views name the pins without giving a sense. Liberty times the read data
+from the rising clock edge (218 ps), so the read takes one cycle as in the
+wrappers' flop arrays. No view gives the sense of the write mask, and we
+take a 1 as writing its bit. A write with an unknown enable or address
+makes the whole array unknown.
+
+The wrappers take the macros only when ``OUS_MACROS`` and ``SYNTHESIS`` are
+both defined, so the file lists ``dv/macro/tb_macro.f`` and
+``tb_2r_macro.f`` define both and add the models. A bound check stops
+elaboration when a wrapper has kept its flop array. The mapping was found
+right as written, so the wrappers are unchanged.
+
+========================= ================================ ========= ==========
+make target               runs                             result    time
+========================= ================================ ========= ==========
+``test-top-macro``        regs, copy_edges, backpressure,  7 passed  16 to 18 s
+                          long_stall, reset_mid, random
+                          and random_init on ous_1r
+``test-top-macro-2r``     offsets and random_2r on ous_2r  2 passed  5 to 9 s
+``test-top-macro-all``    the 45 runs of ``test-top``      45 passed 89 s
+``test-top-macro-2r-all`` the 17 runs of ``test-top-2r``   17 passed 50 s
+========================= ================================ ========= ==========
+
+The first two are in CI. The times are for two runs at a time and vary
+with the load of the machine. As a check that the runs reach the models, a
+write enable of the wrong sense was tried in each model by hand.
+``test-top-macro`` then failed 5 of its 7 runs with the register file and
+all 7 with the SRAM.
+
+Gate-level simulation
+---------------------
+
+``make gate`` (not in CI) simulates the ``ous_1r`` netlist of synthesis
+(``build/synth/ous_1r/ous_1r.v``), which it synthesizes as ``make synth``
+does when the netlist is missing or older than the RTL. The netlist runs
+with the platform's RVT cell models and the macro models above, with zero
+delays and without timing checks, and every net starts unknown. It runs:
+
+- the top-level tests ``long_stall`` (seed 12), which writes the FIFO full,
+  and ``backpressure`` (seed 11), with the whole testbench and scoreboard;
+- a reset bench (dv/gate/ous_gate_reset_tb.sv) that holds every input known
+  and ``rst_n`` unknown for four cycles, asserts reset for eight, releases
+  it, starts an ID read in the first cycle after release, and then idles
+  for 200 cycles.
+
+The bound checkers read the RTL's internal signals, so the gate file list
+(dv/gate/gate_tb.f) leaves them out. The rest of the testbench sees only
+the ports of ``ous_1r``. Its ``$assertoff`` and ``$asserton`` on the DUT
+find no assertion in the netlist, and its own checks of unknown values
+(TVALID always, the beat while TVALID is high, PREADY and ``irq`` in reset,
+PRDATA on a read) apply as they do on the RTL. The reset bench checks at
+every falling clock edge from the first cycle of reset that TVALID, TLAST,
+TKEEP, PREADY, PSLVERR and ``irq`` are known, that TVALID, TLAST, PREADY
+and ``irq`` are low while ``rst_n`` is low, and that the ID read returns
+the ID value without PSLVERR.
+
+A run passes only if the simulator exits with 0 and prints the run's PASS
+line and no ERROR or FAIL line. A netlist without the ``ous_1r`` module,
+or a missing group of cell models, fails the target.
+
+=========== ================================================ =========
+make target result                                           time
+=========== ================================================ =========
+``gate``    3 passed (long_stall, backpressure, reset bench) 87 s
+=========== ================================================ =========
+
+Synthesis took about a minute of the 87 s. With the netlist in place the
+three runs took 21 to 35 s.
+
+Three faults were put into a copy of the netlist by hand to see that the
+runs catch them. One data bit of the register file tied high failed
+``backpressure``. Its write enable tied high, so that it writes every
+cycle, passed ``backpressure`` but failed ``long_stall``, which is why the
+full FIFO is in the set. The reset pin of the FIFO's valid register tied
+inactive failed the reset bench.
+
 Top-level tests
 ---------------
 
