@@ -44,12 +44,13 @@ class ous_ctl_model;
   bit [31:0] acq_phase;
   bit [31:0] acq_mag;
 
-  // Tap snapshot: request, result, and what the datapath shows this cycle
+  // Tap snapshot of every reader: request, result, and what the
+  // datapath shows this cycle
   bit snap_pending;
   bit snap_at_end;
   bit snap_done;
-  int snap_tap[OUS_FSE_TAPS];
-  int fse_taps_now[OUS_FSE_TAPS];
+  int snap_tap[READERS][OUS_FSE_TAPS];
+  int fse_taps_now[READERS][OUS_FSE_TAPS];
   bit fse_end_now;
   int snapshots;
 
@@ -130,7 +131,7 @@ class ous_ctl_model;
       first_reads[i] = 0;
       last_reads[i] = 0;
     end
-    foreach (fse_taps_now[m]) fse_taps_now[m] = 0;
+    foreach (fse_taps_now[r, m]) fse_taps_now[r][m] = 0;
     fse_end_now = 1'b0;
     foreach (hist_cycle[i]) hist_cycle[i] = -1;
     reset();
@@ -155,7 +156,7 @@ class ous_ctl_model;
     snap_pending = 1'b0;
     snap_at_end = 1'b0;
     snap_done = 1'b0;
-    foreach (snap_tap[m]) snap_tap[m] = 0;
+    foreach (snap_tap[r, m]) snap_tap[r][m] = 0;
     acq_step = '0;
     acq_phase = '0;
     acq_mag = '0;
@@ -201,11 +202,17 @@ class ous_ctl_model;
     return v;
   endfunction
 
+  // Snapshot words of every reader, LMS_TAP then LMS_TAP1
+  function bit is_snap_word(bit [11:0] addr);
+    return addr >= OUS_REG_LMS_TAP0 && addr < OUS_REG_LMS_TAP0 + READERS * OUS_LMS_TAP_STRIDE &&
+        (addr - OUS_REG_LMS_TAP0) % OUS_LMS_TAP_STRIDE < 4 * OUS_LMS_TAP_WORDS;
+  endfunction
+
   // Address decode: returns 1 for a legal access
   function bit legal(bit [11:0] addr, bit write, bit [3:0] strb);
     if (addr[1:0] != 2'b00) return 1'b0;
     if (addr >= OUS_ZONE_BASE) return !write || (strb == 4'hF);
-    if (addr >= OUS_REG_LMS_TAP0 && addr < OUS_REG_LMS_TAP0 + 4 * OUS_LMS_TAP_WORDS) return !write;
+    if (is_snap_word(addr)) return !write;
     case (addr)
       OUS_REG_ID, OUS_REG_CONFIG, OUS_REG_ZONE_ACTIVE, OUS_REG_ZONE_VALID, OUS_REG_SEQ_STATUS,
       OUS_REG_SYNC_INDEX, OUS_REG_SYNC_TIME, OUS_REG_SECTOR_INFO, OUS_REG_SECTOR_COUNT,
@@ -247,8 +254,9 @@ class ous_ctl_model;
       is_known = shadow_known(zone, word);
       return mem[!active[zone]][zone][word];
     end
-    if (addr >= OUS_REG_LMS_TAP0 && addr < OUS_REG_LMS_TAP0 + 4 * OUS_LMS_TAP_WORDS)
-      return snap_word((addr - OUS_REG_LMS_TAP0) >> 2);
+    if (is_snap_word(addr))
+      return snap_word((addr - OUS_REG_LMS_TAP0) / OUS_LMS_TAP_STRIDE,
+                       ((addr - OUS_REG_LMS_TAP0) % OUS_LMS_TAP_STRIDE) >> 2);
     case (addr)
       OUS_REG_ID: return OUS_ID_VALUE;
       OUS_REG_LMS_SNAP: return {29'h0, snap_done, snap_pending && snap_at_end, snap_pending};
@@ -275,11 +283,11 @@ class ous_ctl_model;
     endcase
   endfunction
 
-  function bit [31:0] snap_word(int word);
+  function bit [31:0] snap_word(int reader, int word);
     bit [31:0] v;
     v = '0;
-    v[9:0] = 10'(snap_tap[2*word]);
-    v[25:16] = 10'(snap_tap[2*word+1]);
+    v[9:0] = 10'(snap_tap[reader][2*word]);
+    v[25:16] = 10'(snap_tap[reader][2*word+1]);
     return v;
   endfunction
 

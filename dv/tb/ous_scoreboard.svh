@@ -296,7 +296,8 @@ class ous_scoreboard;
   // stage, and whether that beat carries the end flag
   function void fse_view();
     ous_beat first_stage;
-    ctl.fse_taps_now = dp.fse.taps_used;
+    ctl.fse_taps_now[0] = dp.fse.taps_used;
+    if (OUS_TB_READERS > 1) ctl.fse_taps_now[OUS_TB_READERS-1] = dp.fse_second.taps_used;
     first_stage = dp.find_beat(dp.cycle_count - 1 - longint'(OUS_LAT_FE));
     ctl.fse_end_now = (first_stage != null) && first_stage.sf[OUS_SF_END];
   endfunction
