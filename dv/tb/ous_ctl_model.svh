@@ -86,6 +86,7 @@ class ous_ctl_model;
   localparam int EV_SECTOR_INFO = 2;
   localparam int EV_SYNC = 3;
   localparam int EV_NCO_STEP = 4;
+  localparam int EV_ACQ = 5;
 
   typedef struct {
     longint cycle;
@@ -379,6 +380,11 @@ class ous_ctl_model;
           sync_time  = 22'(events[i].extra);
         end
         EV_NCO_STEP: nco_step = 24'(events[i].value);
+        EV_ACQ: begin
+          acq_step  = 32'(events[i].value);
+          acq_phase = 32'(events[i].extra);
+          acq_mag   = 32'(events[i].value >> 32);
+        end
         default: ;
       endcase
     end

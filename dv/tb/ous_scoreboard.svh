@@ -6,6 +6,7 @@ class ous_scoreboard;
   localparam int LAT_SYNC = 36 - (OUS_LAT_NCO + OUS_LAT_ITP + OUS_LAT_TL);
   localparam int LAT_HOLD = 4 - OUS_LAT_CTL;
   localparam int LAT_STEP = 29 - OUS_LAT_NCO;
+  localparam int LAT_ACQ = 27 - (OUS_LAT_FE + OUS_LAT_FSE + OUS_LAT_ACQ);
   localparam int LAT_PCK = 2;
 
   virtual ous_sys_if sys_vif;
@@ -253,7 +254,8 @@ class ous_scoreboard;
     if (dp.out_sf[OUS_SF_START]) bus_sector++;
     // Each event reads new a fixed number of cycles after the beat's own
     // cycle (interface specification, register timing): the sync verdict of
-    // beat b from b + 36, hold from b + 4, the step from b + 29
+    // beat b from b + 36, hold from b + 4, the step from b + 29, and the
+    // acquisition outcome of beat t from t + 27
     if (dp.ev_found) begin
       found_events++;
       found_sector[bus_sector] = 1'b1;
@@ -270,13 +272,11 @@ class ous_scoreboard;
     end
     if (dp.ev_acq_fail) begin
       acq_fail_events++;
-      ctl.set_status(OUS_ST_ACQ_FAIL);
+      ctl.schedule(LAT_ACQ, ctl.EV_STATUS, OUS_ST_ACQ_FAIL);
     end
     if (dp.ev_acq_write) begin
       acq_events++;
-      ctl.acq_step  = dp.ev_acq_step;
-      ctl.acq_phase = dp.ev_acq_phase;
-      ctl.acq_mag   = dp.ev_acq_mag;
+      ctl.schedule(LAT_ACQ, ctl.EV_ACQ, longint'({dp.ev_acq_mag, dp.ev_acq_step}), dp.ev_acq_phase);
       cov_acq_valid = dp.ev_acq_step[OUS_AS_VALID];
       if (dp.ev_acq_step[OUS_AS_FAIL_DEADLINE]) cov_acq_outcome = 1;
       else if (dp.ev_acq_step[OUS_AS_FAIL_MAG]) cov_acq_outcome = 2;

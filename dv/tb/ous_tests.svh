@@ -1530,6 +1530,7 @@ class ous_tests;
       "acq_none": t_acq_none();
       "acq_short": t_acq_short();
       "acq_fields": t_acq_fields();
+      "acq_timing": t_acq_timing();
       default: known = 1'b0;
     endcase
     if (known || OUS_TB_READERS < 2) return;

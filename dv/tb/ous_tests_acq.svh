@@ -755,3 +755,58 @@
     end
     expect_equal(handoffs, 63, "hand-offs over the table sweep");
   endtask
+
+  // ACQ_STEP, ACQ_PHASE and ACQ_MAG read back to back through a hand-off,
+  // in each of two zones four times with the reads shifted a cycle against
+  // the write. The sectors alternate between the zones, whose steps, aims
+  // and pulse widths differ, so that every field changes at each hand-off
+  // and the scoreboard sees reads in the cycle before the write and in the
+  // first cycle after it.
+  task t_acq_timing();
+    bit [11:0] regs[3];
+    bit [23:0] steps[2];
+    real aims[2];
+    real widths[2];
+    bit [31:0] v;
+    bit [31:0] last[3];
+    bit done;
+    int record;
+    int index;
+    ous_acq_sector r;
+    regs = '{OUS_REG_ACQ_STEP, OUS_REG_ACQ_PHASE, OUS_REG_ACQ_MAG};
+    steps = '{STEP_200, STEP_200 + 24'h4000};
+    aims = '{0.21, -0.34};
+    widths = '{2.0, 1.6};
+    install_zone(0, acq_zone(steps[0]));
+    install_zone(1, acq_zone(steps[1]));
+    last = '{0, 0, 0};
+    foreach (regs[k]) begin
+      for (int parity = 0; parity < 8; parity++) begin
+        env.select_zone(parity % 2);
+        done = 1'b0;
+        fork
+          begin
+            acq_sector(steps[parity%2], aims[parity%2], 80, 400, 0.0, widths[parity%2], 0.0, 6, record);
+            done = 1'b1;
+          end
+          begin
+            env.cycles(parity / 2);
+            while (!done) env.regs.read(regs[k], v);
+          end
+        join
+        r = handoff_record(record, $sformatf("timing pass %0d of 0x%03h", parity, regs[k]));
+        report_only();
+        if (r == null) continue;
+        expect_true(r.reg_step != last[0] && r.reg_phase != last[1] && r.reg_mag != last[2],
+                    "an acquisition register kept its value across two sectors");
+        last = '{r.reg_step, r.reg_phase, r.reg_mag};
+      end
+    end
+    foreach (regs[k]) begin
+      index = env.sb.ctl.volatile_index(regs[k]);
+      $display("MEASURE acq timing: 0x%03h read %0d times in the cycle before a write, %0d in the first cycle after it",
+               regs[k], env.sb.ctl.last_reads[index], env.sb.ctl.first_reads[index]);
+      expect_true(env.sb.ctl.last_reads[index] > 0 && env.sb.ctl.first_reads[index] > 0,
+                  $sformatf("0x%03h not read on both sides of a write", regs[k]));
+    end
+  endtask
