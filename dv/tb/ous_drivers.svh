@@ -15,6 +15,11 @@ class ous_adc_driver;
   bit [47:0] queue_second[$];
   bit [47:0] second;
 
+  // Beats that replace one reader's beat whatever its source, so that a
+  // test can hit one reader of a channel sector alone
+  bit [47:0] overlay_first[$];
+  bit [47:0] overlay_second[$];
+
   function new(virtual ous_adc_if vif, ous_channel channel);
     this.vif = vif;
     this.channel = channel;
@@ -46,6 +51,8 @@ class ous_adc_driver;
     if (queue_second.size() > 0) second = queue_second.pop_front();
     else if (from_channel && channel.readers > 1) second = channel.second_beat();
     else second = b;
+    if (overlay_first.size() > 0) b = overlay_first.pop_front();
+    if (overlay_second.size() > 0) second = overlay_second.pop_front();
     beats++;
     return b;
   endfunction

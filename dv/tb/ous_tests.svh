@@ -1542,6 +1542,11 @@ class ous_tests;
       "asperity_one": t_asperity_one();
       "lookahead": t_lookahead();
       "random_2r": t_random_2r();
+      "acq_2r": t_acq_2r();
+      "acq_asperity_2r": t_acq_asperity_2r();
+      "lms_hold_2r": t_lms_hold_2r();
+      "lms_snap_2r": t_lms_snap_2r();
+      "zone_switch_2r": t_zone_switch_2r();
       default: known = 1'b0;
     endcase
   endtask

@@ -328,3 +328,576 @@
       cfg.jeq[r][i] = (i == OUS_JEQ_TAPS / 2) ? 10'(centre[r]) : 10'($urandom_range(40) - 20);
     end
   endfunction
+
+  // ---------------------------------------------------------------------
+  // Acquisition and LMS on two readers. The preambles are made here as in
+  // the one-reader acquisition tests, with each reader seeing the track
+  // `delay[r]` samples late and at its own amplitude. A zone offset of
+  // 64 * delay[r] then makes both banks read the track at the NCO instants,
+  // so the jump must still land on the bit centres.
+
+  function void queue_preamble_pair(int count, real spb, real first, real delay[2],
+                                    real amplitude[2]);
+    bit [47:0] made[$];
+    env.adc.queue.delete();
+    env.adc.queue_second.delete();
+    preamble_beats(count, spb, 2.0, first + delay[0], amplitude[0], 400, 64, 0.0, made);
+    foreach (made[m]) env.adc.queue.push_back(made[m]);
+    preamble_beats(count, spb, 2.0, first + delay[1], amplitude[1], 400, 64, 0.0, made);
+    foreach (made[m]) env.adc.queue_second.push_back(made[m]);
+  endfunction
+
+  // Full-scale beats on one reader's queue
+  function void burst_on(int reader, int first_beat, int beats);
+    bit [47:0] b;
+    for (int i = 0; i < OUS_LANES; i++) b[6*i+:6] = 6'd31;
+    for (int m = first_beat; m < first_beat + beats; m++) begin
+      if (reader == 0 && m < env.adc.queue.size()) env.adc.queue[m] = b;
+      if (reader == 1 && m < env.adc.queue_second.size()) env.adc.queue_second[m] = b;
+    end
+  endfunction
+
+  // Beats that each reader's own detectors flag in the model's front ends,
+  // counted until holds_done is set. Reader 0's record carries the OR of
+  // both holds, so its own flags are read from the asperity and defect bits.
+  int reader_holds[2];
+  bit holds_done;
+
+  task count_reader_holds();
+    ous_beat first;
+    ous_beat second;
+    longint b;
+    while (!holds_done) begin
+      @(posedge env.sys_vif.clk);
+      #0.1;
+      b = env.sb.dp.cycle_count - 1 - ous_dp_model::AtFe;
+      first = env.sb.dp.find_beat(b);
+      second = env.sb.dp.second_at(b);
+      if (first == null || second.index != b) continue;
+      if (first.asperity || first.defect) reader_holds[0]++;
+      if (second.hold) reader_holds[1]++;
+    end
+  endtask
+
+  // One two-reader acquisition sector from an idle NCO, aimed `aim` bauds
+  // after the zone step's instants, with an optional one-beat burst on one
+  // reader `burst_at` beats after the start beat. Returns the model's record.
+  task acq_sector_pair(bit [23:0] zone_step, real aim, int beats, real delay[2], real amplitude[2],
+                       int burst_reader, int burst_at, output int record);
+    longint start_phase;
+    longint step;
+    real spb;
+    real first;
+    int records_before;
+    int lead;
+    lead = 6;
+    env.align();
+    acq_start_beat = env.sb.dp.cycle_count + 1 + lead;
+    start_phase = idle_phase_at(acq_start_beat, step);
+    spb = step_real(zone_step);
+    first = step_real(start_phase) + (aim - 0.5) * spb + real'(lead * OUS_LANES);
+    while (first > 4.0 * spb) first -= 4.0 * spb;
+    queue_preamble_pair(lead + beats + 2, spb, first, delay, amplitude);
+    if (burst_at >= 0) burst_on(burst_reader, lead + burst_at, 1);
+    records_before = env.sb.dp.acq.sectors.size();
+    reader_holds = '{0, 0};
+    holds_done = 1'b0;
+    fork
+      count_reader_holds();
+      begin
+        env.gate_after(lead, beats);
+        env.drain();
+        holds_done = 1'b1;
+      end
+    join
+    record = (env.sb.dp.acq.sectors.size() > records_before) ? records_before : -1;
+    if (record >= 0)
+      expect_equal(env.sb.dp.acq.sectors[record].start_phase, start_phase,
+                   "start phase predicted for the preamble");
+  endtask
+
+  // Two-reader hand-off beat from the plan: the combination of the readers
+  // takes a stage, so the earliest is the beat after the window's last
+  function int handoff_beat_2r(acq_plan plan);
+    int t;
+    t = (plan.window_beat + 1 > OUS_ACQ_MIN_BEATS) ? plan.window_beat + 1 : OUS_ACQ_MIN_BEATS;
+    while (plan.hold.exists(t)) t++;
+    return t;
+  endfunction
+
+  // The record used both readers, each demodulated at its own offset
+  function void check_readers(ous_acq_sector r, ous_zone_cfg cfg, string what);
+    longint offset;
+    expect_equal(r.readers, 2, {what, ": readers in the acquisition record"});
+    for (int k = 0; k < 2; k++) begin
+      offset = longint'(cfg.offset[k]);
+      if (offset > OUS_OFS_MAX) offset = OUS_OFS_MAX;
+      if (offset < -OUS_OFS_MAX) offset = -OUS_OFS_MAX;
+      expect_equal(r.shift[k], (offset * longint'(cfg.rstep)) >>> 6, $sformatf(
+                   "%s: demodulator shift of reader %0d", what, k));
+    end
+  endfunction
+
+  function void check_aim(ous_acq_sector r, bit [23:0] step, real aim, string what);
+    real error;
+    error = wrap_bauds(real'(r.jump) / real'(step) - aim);
+    expect_true(error < 0.04 && error > -0.04, $sformatf("%s: jump %0.4f T, preamble needs %0.4f T",
+                                                         what, real'(r.jump) / real'(step), aim));
+  endfunction
+
+  // Hand-off at OSR 1.25, 2.00 and 3.33 with reader offsets of both signs
+  // and unequal amplitudes. The deadline is baud 120; at OSR 1.25 the
+  // window is 80 bauds, because the two-reader hand-off comes a beat after
+  // the window and a 96-baud window would pass the deadline there.
+  task t_acq_2r();
+    bit [23:0] steps[3];
+    real aims[3];
+    int offsets[3][2];
+    int windows[3];
+    int lags[3];
+    real delay[2];
+    real amplitude[2];
+    ous_zone_cfg cfg;
+    ous_acq_sector r;
+    acq_plan plan;
+    int record;
+    string what;
+    bit [31:0] v;
+    steps = '{STEP_125, STEP_200, STEP_333};
+    aims = '{0.27, -0.31, 0.44};
+    offsets = '{'{-40, 72}, '{100, -90}, '{-128, 127}};
+    windows = '{80, 96, 96};
+    lags = '{2, 3, 3};
+    amplitude = '{22.0, 17.0};
+    foreach (steps[s]) begin
+      what = $sformatf("step %06h, offsets %0d and %0d", steps[s], offsets[s][0], offsets[s][1]);
+      cfg = acq_zone(steps[s], 16, windows[s], 2, lags[s], 120);
+      cfg.offset = '{9'(offsets[s][0]), 9'(offsets[s][1])};
+      joint_centre(cfg, 150, 106);
+
+      // Symmetric side taps leave the response at the preamble real
+      if (s == 2) cfg.jeq[1] = '{-10'sd8, 10'sd12, 10'sd118, 10'sd12, -10'sd8};
+      install_zone(s, cfg);
+      env.select_zone(s);
+      env.regs.clear_status();
+      plan = new(steps[s], 16, windows[s], 4, lags[s]);
+      plan.hold.delete();
+      plan.run();
+      delay = '{real'(offsets[s][0]) / 64.0, real'(offsets[s][1]) / 64.0};
+      acq_sector_pair(steps[s], aims[s], 60 + 20 * s, delay, amplitude, 0, -1, record);
+      r = handoff_record(record, what);
+      env.regs.read(OUS_REG_ACQ_STEP, v);
+      expect_true(v[OUS_AS_HANDOFF] && v[OUS_AS_VALID], {what, ": ACQ_STEP without hand-off and estimate"});
+      acq_verdict(1'b0, what);
+      if (r == null) continue;
+      check_readers(r, cfg, what);
+      expect_equal(r.handoff_beat - acq_start_beat, handoff_beat_2r(plan), {what, ": hand-off beat"});
+      expect_true(r.handoff_bidx <= 120, $sformatf("%s: hand-off baud %0d after the deadline", what,
+                                                   r.handoff_bidx));
+      check_aim(r, steps[s], aims[s], what);
+      expect_true(r.step_estimate > steps[s] - steps[s] / 2000 &&
+                  r.step_estimate < steps[s] + steps[s] / 2000, {what, ": step estimate off by 500 ppm"});
+      $display("MEASURE acq 2r: step %06h offsets %0d/%0d, hand-off beat s + %0d baud %0d, jump %0.4f T for %0.4f T",
+               steps[s], offsets[s][0], offsets[s][1], r.handoff_beat - acq_start_beat,
+               r.handoff_bidx, real'(r.jump) / real'(steps[s]), aims[s]);
+    end
+  endtask
+
+  // An asperity on one reader during the preamble. Hold is the OR of both
+  // readers, so the blocks it touches are discarded and the window grows
+  // as with one reader. The last case raises hold from the beat after the
+  // window's last beat, where only two readers can hand off: no block is
+  // lost, and the hand-off waits for the first beat without hold.
+  task t_acq_asperity_2r();
+    bit [23:0] steps[3];
+    int burst_reader[3];
+    int burst_at[3];
+    real aims[3];
+    int offsets[3][2];
+    real delay[2];
+    real amplitude[2];
+    ous_zone_cfg cfg;
+    ous_acq_sector r;
+    acq_plan plan;
+    int record;
+    int hangover;
+    int holds;
+    string what;
+    bit [31:0] info;
+    bit [31:0] status;
+    steps = '{STEP_200, STEP_333, STEP_125};
+    burst_reader = '{1, 0, 1};
+    burst_at = '{12, 20, -1};
+    aims = '{0.36, -0.12, -0.41};
+    offsets = '{'{-64, 37}, '{90, -20}, '{0, -110}};
+    amplitude = '{20.0, 23.0};
+    hangover = 2;
+    env.regs.write(OUS_REG_TA_CTRL, {8'h0, 8'(hangover), 6'h0, 10'd150});
+    foreach (steps[s]) begin
+      cfg = acq_zone(steps[s]);
+      cfg.offset = '{9'(offsets[s][0]), 9'(offsets[s][1])};
+      joint_centre(cfg, 120, 136);
+      install_zone(s, cfg);
+      env.select_zone(s);
+      env.regs.clear_status();
+      plan = new(steps[s], 16, 96, 4, 3);
+      if (burst_at[s] < 0) begin
+        plan.hold.delete();
+        plan.run();
+        burst_at[s] = plan.window_beat + 1;
+      end
+      what = $sformatf("asperity on reader %0d at beat s + %0d, step %06h", burst_reader[s],
+                       burst_at[s], steps[s]);
+      burst_hold(plan, burst_at[s], 1, hangover);
+      plan.run();
+      if (s == 2) expect_equal(plan.discarded, 0, "planned blocks lost to a hold after the window");
+      else expect_true(plan.discarded > 0, "planned burst inside the window");
+      delay = '{real'(offsets[s][0]) / 64.0, real'(offsets[s][1]) / 64.0};
+      holds = env.sb.hold_events;
+      acq_sector_pair(steps[s], aims[s], 100, delay, amplitude, burst_reader[s], burst_at[s], record);
+      r = handoff_record(record, what);
+      sector_report(info, status);
+      expect_true(status[OUS_ST_HOLD], {what, ": STATUS.HOLD"});
+      expect_good_sector(info, what);
+      expect_true(env.sb.hold_events > holds, {what, ": the model saw no hold"});
+      expect_true(reader_holds[burst_reader[s]] > 0 && reader_holds[1-burst_reader[s]] == 0,
+                  $sformatf("%s: own holds of readers 0 and 1 were %0d and %0d", what,
+                            reader_holds[0], reader_holds[1]));
+      if (r == null) continue;
+      check_readers(r, cfg, what);
+      compare_plan(r, plan, what);
+      expect_equal(r.blocks_discarded, plan.discarded, {what, ": blocks discarded"});
+      expect_equal(r.handoff_beat - acq_start_beat, handoff_beat_2r(plan), {what, ": hand-off beat"});
+      if (s == 2)
+        expect_true(r.handoff_beat - acq_start_beat > burst_at[s] + 1 + hangover, {
+                    what, ": hand-off inside the hold"});
+      check_aim(r, steps[s], aims[s], what);
+      $display("MEASURE acq asperity 2r: reader %0d, step %06h, %0d blocks discarded, window end beat s + %0d, hand-off beat s + %0d",
+               burst_reader[s], steps[s], r.blocks_discarded, r.window_beat - acq_start_beat,
+               r.handoff_beat - acq_start_beat);
+    end
+  endtask
+
+  function void expect_good_sector(bit [31:0] info, string what);
+    expect_equal(info[OUS_SI_ACQ_FAIL], 0, {what, ": SECTOR_INFO acquisition fail"});
+    expect_equal(info[OUS_SI_BAD], 0, {what, ": SECTOR_INFO bad"});
+  endfunction
+
+  // Readback zone for the channel's two readers in acquisition mode: the
+  // offsets are the channel's, and the centre joint taps combine the
+  // readers by their gains
+  task readback_zone_2r(int zone, int osr_milli, bit lms, output ous_zone_cfg cfg);
+    int centre;
+    real power;
+    cfg = new();
+    cfg.readback(step_of(osr_milli), env.channel.pw50_centi, 16'd24);
+    power = env.channel.reader_gain[0] * env.channel.reader_gain[0] +
+        env.channel.reader_gain[1] * env.channel.reader_gain[1];
+    foreach (cfg.jeq[r, i]) cfg.jeq[r][i] = '0;
+    for (int r = 0; r < 2; r++) begin
+      cfg.offset[r] = 9'($rtoi($floor(env.channel.reader_offset[r] * 64.0 + 0.5)));
+      centre = $rtoi($floor(256.0 * env.channel.reader_gain[r] / power + 0.5));
+      cfg.jeq[r][OUS_JEQ_TAPS/2] = 10'(centre);
+    end
+    cfg.lms_en = lms;
+    cfg.lms_shift = 4'd5;
+    install_zone(zone, cfg);
+    env.zone_delay[zone] = ous_zone_cfg::design_for(osr_milli, int'(env.channel.pw50_centi)).delay;
+  endtask
+
+  // Snapshot now, then the taps of both readers
+  task snap_both(output int taps[2][OUS_FSE_TAPS]);
+    env.regs.write(OUS_REG_LMS_SNAP, 32'(1) << OUS_SNAP_TAKE);
+    read_both(taps);
+  endtask
+
+  task read_both(output int taps[2][OUS_FSE_TAPS]);
+    bit [31:0] v;
+    for (int r = 0; r < 2; r++)
+    for (int w = 0; w < OUS_LMS_TAP_WORDS; w++) begin
+      env.regs.read(OUS_REG_LMS_TAP0 + 12'(r) * OUS_LMS_TAP_STRIDE + 12'(4 * w), v);
+      taps[r][2*w] = int'(ous_sext(longint'(v[9:0]), OUS_TAP_W));
+      taps[r][2*w+1] = int'(ous_sext(longint'(v[25:16]), OUS_TAP_W));
+    end
+  endtask
+
+  // The model's acquisition of the last sector handed off
+  function void expect_handoff_2r(int records_before, string what);
+    if (env.sb.dp.acq.sectors.size() <= records_before) begin
+      ous_report::error(name, {what, ": the model made no acquisition record"});
+      return;
+    end
+    expect_true(env.sb.dp.acq.sectors[records_before].handoff, {what, ": acquisition did not hand off"});
+  endfunction
+
+  // Hold on one reader while LMS adapts. Full-scale beats replace one
+  // reader's channel beats twice in tracking, once the model has made LMS
+  // updates, on reader 1 in the first sector and reader 0 in the second.
+  // Hold is the OR of both readers, so both equalizers must skip the
+  // updates of the held beats. Snapshots of both readers' taps are read
+  // all through and compared with the model's taps of their own cycle.
+  task t_lms_hold_2r();
+    ous_zone_cfg cfg;
+    int taps[2][OUS_FSE_TAPS];
+    int skipped[2];
+    int updates[2];
+    int snaps;
+    int records_before;
+    int reader;
+    bit done;
+    bit [47:0] burst;
+    string what;
+    for (int i = 0; i < OUS_LANES; i++) burst[6*i+:6] = 6'd31;
+    env.channel.readers = 2;
+    env.channel.reader_offset = '{0.375, -0.625};
+    env.channel.reader_gain = '{1.0, 0.85};
+    env.channel.osr_milli = 2000;
+    env.channel.pw50_centi = 220;
+    env.channel.preamble_bits = 256;
+    env.channel.data_bits = 1024;
+    env.channel.asperity_count = 0;
+    env.channel.dropout_count = 0;
+    readback_zone_2r(0, 2000, 1'b1, cfg);
+    env.select_zone(0);
+    env.regs.write(OUS_REG_TA_CTRL, {8'h0, 8'd3, 6'h0, 10'd260});
+    env.regs.write(OUS_REG_DROPOUT_CTRL, 32'h0);
+    env.sink.set_random(90);
+    snaps = 0;
+    for (int sector = 0; sector < 2; sector++) begin
+      reader = 1 - sector;
+      what = $sformatf("hold on reader %0d in tracking", reader);
+      skipped = '{env.sb.dp.fse.hold_skips, env.sb.dp.fse_second.hold_skips};
+      updates = '{env.sb.dp.fse.updates, env.sb.dp.fse_second.updates};
+      records_before = env.sb.dp.acq.sectors.size();
+      reader_holds = '{0, 0};
+      holds_done = 1'b0;
+      done = 1'b0;
+      fork
+        begin
+          env.channel_sector();
+          done = 1'b1;
+          env.drain();
+          holds_done = 1'b1;
+        end
+        count_reader_holds();
+        begin
+          for (int burst_count = 0; burst_count < 2; burst_count++) begin
+            while (!done && env.sb.dp.fse.updates < updates[0] + 40 + 200 * burst_count) env.cycles(1);
+            if (done) break;
+            repeat (2) begin
+              if (reader == 0) env.adc.overlay_first.push_back(burst);
+              else env.adc.overlay_second.push_back(burst);
+            end
+          end
+        end
+        while (!done) begin
+          snap_both(taps);
+          snaps++;
+          env.cycles($urandom_range(0, 20));
+        end
+      join
+      report_only();
+      $display("MEASURE lms hold 2r: reader %0d held, %0d and %0d updates, %0d and %0d tracking beats skipped for hold, own holds %0d and %0d",
+               reader, env.sb.dp.fse.updates - updates[0], env.sb.dp.fse_second.updates - updates[1],
+               env.sb.dp.fse.hold_skips - skipped[0], env.sb.dp.fse_second.hold_skips - skipped[1],
+               reader_holds[0], reader_holds[1]);
+      expect_handoff_2r(records_before, what);
+      expect_true(env.sb.dp.fse.updates > updates[0] + 100 && env.sb.dp.fse_second.updates > updates[1] + 100,
+                  {what, ": fewer than 100 LMS updates on a reader"});
+      expect_true(env.sb.dp.fse.hold_skips > skipped[0] && env.sb.dp.fse_second.hold_skips > skipped[1],
+                  {what, ": an equalizer skipped no update for hold"});
+      expect_true(reader_holds[reader] > 0 && reader_holds[1-reader] == 0, $sformatf(
+                  "%s: own holds of readers 0 and 1 were %0d and %0d", what, reader_holds[0],
+                  reader_holds[1]));
+    end
+    expect_true(snaps >= 8, $sformatf("%0d snapshots read", snaps));
+  endtask
+
+  // Snapshots of both equalizers. Reader 1 is inverted, with a negative
+  // centre joint tap, so it adapts against the inverted joint error and
+  // its taps move the same way as reader 0's. LMS_TAP1 is checked after
+  // reset, for errors, at once before gear 1 and in mid-sector, and at the
+  // end beat.
+  task t_lms_snap_2r();
+    ous_zone_cfg cfg;
+    int taps[2][OUS_FSE_TAPS];
+    int loaded[OUS_FSE_TAPS];
+    int updates[2];
+    int same;
+    int opposite;
+    int step[2];
+    int records_before;
+    bit [31:0] v;
+    bit slverr;
+    bit done;
+
+    // Reset value, write errors, and the words past LMS_TAP1
+    read_both(taps);
+    foreach (taps[r, m]) expect_equal(taps[r][m], 0, $sformatf("reader %0d tap %0d after reset", r, m));
+    for (int w = 0; w < OUS_LMS_TAP_WORDS; w++) begin
+      env.apb.access(1'b1, OUS_REG_LMS_TAP0 + OUS_LMS_TAP_STRIDE + 12'(4 * w), $urandom(), 4'hF, v,
+                     slverr);
+      expect_true(slverr, "no PSLVERR on a write to LMS_TAP1");
+      env.apb.access(1'b0, OUS_REG_LMS_TAP0 + 2 * OUS_LMS_TAP_STRIDE + 12'(4 * w), 0, 0, v, slverr);
+      expect_true(slverr, "no PSLVERR on a read past LMS_TAP1");
+    end
+
+    env.channel.readers = 2;
+    env.channel.reader_offset = '{-0.25, 0.5};
+    env.channel.reader_gain = '{1.0, -0.8};
+    env.channel.osr_milli = 1250;
+    env.channel.pw50_centi = 200;
+    env.channel.preamble_bits = 256;
+    env.channel.data_bits = 1536;
+    readback_zone_2r(0, 1250, 1'b1, cfg);
+    zone_taps(cfg, loaded);
+    env.select_zone(0);
+    env.sink.set_random(100);
+    env.adc.use_channel = 1'b1;
+    env.cycles(OUS_LAT_NCO + 4);
+    updates = '{env.sb.dp.fse.updates, env.sb.dp.fse_second.updates};
+    records_before = env.sb.dp.acq.sectors.size();
+    done = 1'b0;
+    fork
+      begin
+        env.channel_sector();
+        done = 1'b1;
+      end
+      begin
+        // The start beat loads the taps 5 cycles after the rise, and gear 1
+        // begins about 30 beats later
+        env.cycles(20);
+        snap_both(taps);
+        for (int r = 0; r < 2; r++)
+        expect_equal(taps_differ(taps[r], loaded), 0, $sformatf(
+                     "reader %0d taps before gear 1 differ from the zone", r));
+        while (!done && env.sb.dp.fse.updates < updates[0] + 120) env.cycles(1);
+        snap_both(taps);
+        for (int r = 0; r < 2; r++)
+        expect_true(taps_differ(taps[r], loaded) > 0, $sformatf(
+                    "reader %0d taps still the zone's after 120 updates", r));
+        env.regs.write(OUS_REG_LMS_SNAP, 32'h3);
+      end
+    join
+    env.drain();
+    env.regs.read(OUS_REG_LMS_SNAP, v);
+    expect_equal(v[2:0], 3'b100, "LMS_SNAP after the end beat");
+    read_both(taps);
+    report_only();
+    expect_handoff_2r(records_before, "inverted reader 1");
+    expect_true(env.sb.dp.fse_second.centre_negative && !env.sb.dp.fse.centre_negative,
+                "the model did not take reader 1's centre joint tap as negative");
+    expect_true(env.sb.dp.fse.updates > updates[0] + 200 && env.sb.dp.fse_second.updates > updates[1] + 200,
+                "fewer than 200 LMS updates on a reader");
+
+    // Moves of the same tap on both readers
+    same = 0;
+    opposite = 0;
+    foreach (loaded[m]) begin
+      step[0] = taps[0][m] - loaded[m];
+      step[1] = taps[1][m] - loaded[m];
+      if (step[0] * step[1] > 0) same++;
+      if (step[0] * step[1] < 0) opposite++;
+    end
+    $display("MEASURE lms snap 2r: %0d and %0d taps moved, %0d taps differ between readers, %0d moved the same way, %0d opposite",
+             taps_differ(taps[0], loaded), taps_differ(taps[1], loaded), taps_differ(taps[0], taps[1]),
+             same, opposite);
+    expect_true(taps_differ(taps[0], loaded) >= 4 && taps_differ(taps[1], loaded) >= 4,
+                "fewer than 4 taps moved on a reader");
+    expect_true(taps_differ(taps[0], taps[1]) > 0, "LMS_TAP1 equals LMS_TAP");
+    expect_true(same >= 4 && same >= 2 * opposite, "the inverted reader's taps did not follow reader 0's");
+  endtask
+
+  // Zone switch with acquisition between a zone whose reader 1 is offset by
+  // 1 26/64 samples and one with no offset at another step, back to back:
+  // the next sector rises as soon as its zone is staged, while the last
+  // beats of the one before are still in the pipeline. Each sector must
+  // demodulate and interpolate with its own zone's offsets.
+  task t_zone_switch_2r();
+    ous_zone_cfg cfg[2];
+    bit [23:0] steps[2];
+    int offsets[2][2];
+    int order[3];
+    real aims[3];
+    real delay[2];
+    real amplitude[2];
+    real spb;
+    real first;
+    real aim;
+    longint end_beat;
+    longint gap;
+    int records_before;
+    int zone;
+    int lead;
+    int beats;
+    ous_acq_sector r;
+    bit [31:0] v;
+    string what;
+    steps = '{STEP_200, STEP_333};
+    offsets = '{'{0, 90}, '{0, 0}};
+    order = '{0, 1, 0};
+    aims = '{0.18, -0.29, 0.05};
+    amplitude = '{21.0, 19.0};
+    lead = 1;
+    for (int z = 0; z < 2; z++) begin
+      cfg[z] = acq_zone(steps[z]);
+      cfg[z].offset = '{9'(offsets[z][0]), 9'(offsets[z][1])};
+      joint_centre(cfg[z], 128 + 22 * z, 128 - 22 * z);
+      install_zone(z, cfg[z]);
+    end
+    env.select_zone(order[0]);
+    end_beat = -1;
+    gap = -1;
+    foreach (order[n]) begin
+      zone = order[n];
+      what = $sformatf("sector %0d in zone %0d", n, zone);
+      if (n > 0)
+        while (env.sb.ctl.stale_now(4'(zone)) || env.sb.ctl.copying || !env.sb.ctl.staged_valid)
+          env.cycles(1);
+
+      // The start phase follows the last sector, so the preamble is placed
+      // from any point and the aim is taken from the model's start phase
+      env.align();
+      acq_start_beat = env.sb.dp.cycle_count + 1 + lead;
+      if (end_beat >= 0) begin
+        gap = acq_start_beat - end_beat;
+        expect_true(gap < env.sb.dp.AtOut, $sformatf(
+                    "%s starts %0d beats after the last end beat, which has left the pipeline", what, gap));
+      end
+      spb = step_real(steps[zone]);
+      first = aims[n] * spb + 3.0;
+      delay = '{real'(offsets[zone][0]) / 64.0, real'(offsets[zone][1]) / 64.0};
+      beats = (zone == 0) ? 80 : 100;
+      queue_preamble_pair(lead + beats + 2, spb, first, delay, amplitude);
+      records_before = env.sb.dp.acq.sectors.size();
+      fork
+        env.gate_after(lead, beats);
+        begin
+          // The registers still hold the last sector's outcome
+          env.cycles(lead + 12);
+          env.regs.read(OUS_REG_ACQ_STEP, v);
+          env.regs.read(OUS_REG_ACQ_PHASE, v);
+          env.regs.read(OUS_REG_ACQ_MAG, v);
+        end
+        begin
+          // The next zone is selected while the gate is still high, which
+          // has no effect until it falls, so that its copy starts at once
+          env.cycles(lead + beats - 4);
+          if (n + 1 < $size(order)) env.gate.set_zone(4'(order[n+1]));
+        end
+      join
+      end_beat = acq_start_beat + beats;
+      r = handoff_record((env.sb.dp.acq.sectors.size() > records_before) ? records_before : -1, what);
+      if (r == null) continue;
+      check_readers(r, cfg[zone], what);
+      expect_equal(env.sb.dp.acq.sectors[records_before].start_beat, acq_start_beat, {
+                   what, ": start beat"});
+      aim = wrap_bauds((first + 0.5 * spb - real'(lead * OUS_LANES) - step_real(r.start_phase)) / spb);
+      check_aim(r, steps[zone], aim, what);
+      $display("MEASURE zone switch 2r: %s, start %0d beats after the last end beat, hand-off baud %0d, jump %0.4f T for %0.4f T",
+               what, gap, r.handoff_bidx, real'(r.jump) / real'(steps[zone]), aim);
+    end
+    env.drain();
+    report_only();
+    expect_equal(env.sb.ctl.zone_errors, 0, "zone errors in the switch");
+  endtask
