@@ -101,8 +101,9 @@ class ous_tests;
   task readback_zone(int zone, bit [23:0] step, int handoff, int kp0 = -1, bit bypass = 1'b0);
     ous_zone_cfg cfg;
     cfg = new();
-    // No top-level test checks acquisition with two readers against the
-    // RTL, so ous_2r keeps its readback zones in bypass
+    // ous_2r keeps its readback zones in bypass: random sectors fail
+    // acquisition now and then, and a failure on ous_2r does not yet mark
+    // its sector bad (known issues), which acq_fail_2r shows
     if (bypass || OUS_TB_READERS > 1) cfg.readback_bypass(step, env.channel.pw50_centi, 16'(handoff));
     else cfg.readback(step, env.channel.pw50_centi, 16'(handoff));
     env.zone_delay[zone] = ous_zone_cfg::design_for(
@@ -1547,6 +1548,7 @@ class ous_tests;
       "lms_hold_2r": t_lms_hold_2r();
       "lms_snap_2r": t_lms_snap_2r();
       "zone_switch_2r": t_zone_switch_2r();
+      "acq_fail_2r": t_acq_fail_2r();
       default: known = 1'b0;
     endcase
   endtask

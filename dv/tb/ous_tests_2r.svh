@@ -380,10 +380,10 @@
   endtask
 
   // One two-reader acquisition sector from an idle NCO, aimed `aim` bauds
-  // after the zone step's instants, with an optional one-beat burst on one
-  // reader `burst_at` beats after the start beat. Returns the model's record.
+  // after the zone step's instants, with an optional burst on one reader
+  // `burst_at` beats after the start beat. Returns the model's record.
   task acq_sector_pair(bit [23:0] zone_step, real aim, int beats, real delay[2], real amplitude[2],
-                       int burst_reader, int burst_at, output int record);
+                       int burst_reader, int burst_at, output int record, input int burst_beats = 1);
     longint start_phase;
     longint step;
     real spb;
@@ -398,7 +398,7 @@
     first = step_real(start_phase) + (aim - 0.5) * spb + real'(lead * OUS_LANES);
     while (first > 4.0 * spb) first -= 4.0 * spb;
     queue_preamble_pair(lead + beats + 2, spb, first, delay, amplitude);
-    if (burst_at >= 0) burst_on(burst_reader, lead + burst_at, 1);
+    if (burst_at >= 0) burst_on(burst_reader, lead + burst_at, burst_beats);
     records_before = env.sb.dp.acq.sectors.size();
     reader_holds = '{0, 0};
     holds_done = 1'b0;
@@ -900,4 +900,60 @@
     env.drain();
     report_only();
     expect_equal(env.sb.ctl.zone_errors, 0, "zone errors in the switch");
+  endtask
+
+  // Acquisition failures on ous_2r: no preamble (low |D|), a sector that
+  // ends before the hand-off, and hold on one reader from the hand-off beat
+  // past the deadline. Each must set ACQ_FAIL and raise irq, and mark its
+  // sector bad on the TLAST beat and in SECTOR_INFO, as with one reader.
+  task t_acq_fail_2r();
+    int causes[3];
+    int lengths[3];
+    int cause_bit[3];
+    real amplitude[2];
+    real delay[2];
+    ous_zone_cfg cfg;
+    ous_acq_sector r;
+    acq_plan plan;
+    int record;
+    int burst_at;
+    string what;
+    bit [31:0] v;
+    causes = '{ous_acq_model::Cause_magnitude, ous_acq_model::Cause_end, ous_acq_model::Cause_deadline};
+    cause_bit = '{OUS_AS_FAIL_MAG, OUS_AS_FAIL_END, OUS_AS_FAIL_DEADLINE};
+    lengths = '{80, 12, 80};
+    delay = '{-0.5, 1.25};
+    env.regs.write(OUS_REG_TA_CTRL, {8'h0, 8'd2, 6'h0, 10'd150});
+    env.regs.write(OUS_REG_IRQ_EN, 32'(1) << OUS_ST_ACQ_FAIL);
+    foreach (causes[c]) begin
+      what = $sformatf("failure cause %0d", causes[c]);
+      cfg = acq_zone(STEP_200);
+      cfg.offset = '{-9'sd32, 9'sd80};
+      joint_centre(cfg, 128, 128);
+      install_zone(c, cfg);
+      env.select_zone(c);
+      env.regs.clear_status();
+      amplitude = (causes[c] == ous_acq_model::Cause_magnitude) ? '{0.0, 0.0} : '{21.0, 18.0};
+      burst_at = -1;
+      if (causes[c] == ous_acq_model::Cause_deadline) begin
+        plan = new(STEP_200, 16, 96, 4, 3);
+        plan.hold.delete();
+        plan.run();
+        burst_at = handoff_beat_2r(plan);
+      end
+      acq_sector_pair(STEP_200, 0.2, lengths[c], delay, amplitude, 1, burst_at, record, 20);
+      if (record < 0) ous_report::error(name, {what, ": the model made no acquisition record"});
+      else begin
+        r = env.sb.dp.acq.sectors[record];
+        expect_true(r.fail && !r.handoff && r.fail_cause == causes[c], $sformatf(
+                    "%s: the model decided hand-off %0d, failure %0d, cause %0d", what, r.handoff,
+                    r.fail, r.fail_cause));
+      end
+      expect_true(env.sb.sys_vif.irq === 1'b1, {what, ": no irq after ACQ_FAIL"});
+      env.regs.read(OUS_REG_ACQ_STEP, v);
+      expect_equal(v[cause_bit[c]], 1, {what, ": failure bit of ACQ_STEP"});
+      acq_verdict(1'b1, what);
+      env.cycles(4);
+      expect_true(env.sb.sys_vif.irq === 1'b0, {what, ": irq still high after STATUS was cleared"});
+    end
   endtask
