@@ -16,13 +16,16 @@ case  failing case                         severity fix                         
 ===== ==================================== ======== ===================================== ==============================
 DR-1  A zone switch from OSR 3.33 to 1.25  high     The NCO is the only writer of the     top-level ``osr_switch``
       ran the first beats of the new                step and loads the zone step on its   (sync index and baud count
-      sector on the old step, so the                own start beat. Loop results carry    from baud 0); itp unit
-      baud count and sync index were                an epoch and older ones are dropped.  ``epoch``
-      wrong.
+      sector on the old step, so the                own start beat. Loop results carry    from baud 0); ous_2r
+      baud count and sync index were                an epoch and older ones are dropped.  ``zone_switch_2r`` (steps
+      wrong.                                                                              and reader offsets back to
+                                                                                          back); itp unit ``epoch``
 DR-2  Acquisition at OSR 1.25 reached the  high     Feed-forward acquisition ahead of     top-level ``acq_latency``
       stream near baud 170, and the                 the 20-beat look-ahead delay, with    (hand-off by baud 120 at OSR
       projection baud was unknown.                  the hand-off at a fixed NCO baud.     1.25, 2.0 and 3.33) and
-                                                                                          ``acq_fields``; acq unit
+                                                                                          ``acq_fields``; ous_2r
+                                                                                          ``acq_2r`` (the same with
+                                                                                          reader offsets); acq unit
                                                                                           ``random`` and ``sweep``
 DR-3  Detector sums of beats made before   high     Epoch tag on every beat; the slicer   top-level ``acq_jump`` (jumps
       a zero-phase jump kicked the loop             discards pairs that straddle an       of -0.45 T and +0.45 T with a
@@ -34,8 +37,14 @@ DR-4  Hold between window end and          high     Hold wins, the hand-off is d
       hand-off either broke the coast               and the jump re-projected; past the   on the beat that would hand
       invariant or lost the estimate.               deadline acquisition fails.           off, hold after an early
                                                                                           window, hold past the
-                                                                                          deadline), step checker; acq
-                                                                                          unit ``hold``; itp unit
+                                                                                          deadline), step checker;
+                                                                                          ous_2r ``acq_asperity_2r``
+                                                                                          (hold from the beat after
+                                                                                          the window) and
+                                                                                          ``acq_fail_2r`` (hold past
+                                                                                          the deadline, fails, see the
+                                                                                          known issues); acq unit
+                                                                                          ``hold``; itp unit
                                                                                           ``hold_track``
 DR-5  A sector ending with the sync        medium   The sector end reaches the packer     top-level ``sync_end``,
       window open was closed as good                after the fixed sync latency; the     ``acq_short`` (sector end
@@ -82,9 +91,10 @@ R2-2  Hold on the start beat kept the old  high     The start-beat load of the z
       the wrong instants.                           beat is exempt from the coast rule.
 R2-3  One asperity in mid-preamble left    high     Blocks are numbered through a gap,    top-level ``acq_gap`` (B = 16,
       no block pair L apart, and the                valid blocks L apart pair up, the     W = 96, L = 3, hold over block
-      phase was projected from the wrong            window extends until enough pairs     3) and ``acq_asperity``; acq
-      centre.                                       exist, and the phase is projected     unit ``hold``
-                                                    from the mean accepted position.
+      phase was projected from the wrong            window extends until enough pairs     3) and ``acq_asperity``;
+      centre.                                       exist, and the phase is projected     ous_2r ``acq_asperity_2r``
+                                                    from the mean accepted position.      (asperity on one reader); acq
+                                                                                          unit ``hold``
 R2-4  A sector ending before the sync      medium   Any sector with sync enabled that     top-level ``sync_end``
       window opened was delivered as                ends without an accepted mark is a    (sector ends before the
       good.                                         sync miss and bad.                    window opens)
@@ -114,7 +124,10 @@ scoreboard compared them within 4         counted from the rise, the end beat or
 cycles.                                   the write of the TLAST beat.             of every top-level
                                                                                    test is compared
                                                                                    with the value of
-                                                                                   its own cycle
+                                                                                   its own cycle;
+                                                                                   ``acq_timing`` for
+                                                                                   the acquisition
+                                                                                   registers
 With the hand-made readback zones of the  The top-level tests design the taps,     top-level ``osr125``,
 top-level tests the Lorentzian sectors    target and loop shifts of each readback  ``osr200``,
 rarely found the sync mark.               zone as the target harness does, and     ``osr333`` (at least
@@ -132,6 +145,11 @@ Sign-sign LMS was not built.              Built as specified (datapath          
                                                                                    ``lms_off``,
                                                                                    ``lms_zone``,
                                                                                    ``lms_regs``;
+                                                                                   ous_2r
+                                                                                   ``lms_snap_2r``
+                                                                                   and ``lms_hold_2r``
+                                                                                   (fails, see the
+                                                                                   known issues);
                                                                                    ``make targets-lms``
 CI stopped when a tool it uses was        ``.ci/run`` installs each missing tool   every CI run
 missing instead of installing it.         from Debian's packages or PyPI, and

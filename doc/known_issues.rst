@@ -5,27 +5,40 @@ Each line is a feature not built yet, a missed target, a failing or
 skipped check, or a weakness found by a probe or by reasoning, with its
 reason.
 
-Features not fully verified
----------------------------
-
 Every feature is built.
 
-================================== ============================================
-item                               reason and state
-================================== ============================================
-acquisition and LMS on ous_2r      The Python datapath copy follows the
-                                   datapath specification's two-reader rules
-                                   (each reader demodulated at its own offset,
-                                   the phasors combined through the joint
-                                   taps, both equalizers adapting from the
-                                   joint output's error at their own reader's
-                                   instant), and ``make targets-2r-acq`` (in
-                                   CI) matches the block bit for bit in all 12
-                                   sectors. The SV model follows the same
-                                   rules, but no top-level test of ous_2r runs
-                                   acquisition or sets LMS_EN, so the SV side
-                                   of those paths is not run against the RTL.
-================================== ============================================
+Failing tests
+-------------
+
+Both tests run in ``make test-top-2r`` and fail there.
+
+================== ============================================================
+test               reason
+================== ============================================================
+``acq_fail_2r``    On ``ous_2r`` an acquisition failure sets ACQ_FAIL, the
+                   failure bit of ACQ_STEP and ``irq``, but the sector's TLAST
+                   beat carries no bad flag, and SECTOR_INFO shows neither the
+                   acquisition failure nor bad. The datapath specification has
+                   every failure mark its sector bad, and its dual-reader
+                   section makes no exception. All three causes show it. With
+                   seed 66 the first sector (no preamble, low ``|D|``) closes
+                   with TUSER 0x000 where the model has 0x100, and SECTOR_INFO
+                   reads 0x00000140 where the model has 0x00090140. The
+                   readback zones of the ous_1r tests stay in acquisition
+                   bypass on ``ous_2r`` until this is fixed, because ``random``
+                   and ``random_2r`` meet the same fault there.
+``lms_hold_2r``    The equalizer's bound checker (``a_lms_hold_freeze``) holds
+                   the taps still 33 cycles (OUS_LMS_DELAY + 1) after a beat
+                   with hold, which is the one-reader timing. On ``ous_2r`` the
+                   update of beat b is written at the end of cycle b + 38, so
+                   the taps may change in cycle b + 36 by the update of beat
+                   b - 3, and the assertion fires on the first hold in gear 1
+                   or 2 while LMS adapts. The block and the model agree in
+                   every stream beat, register read and snapshot of the run,
+                   and with the checker's delay set to OUS_LMS_DELAY_2R + 1 on
+                   ``ous_2r`` the run passes. The checker needs that delay per
+                   variant.
+================== ============================================================
 
 Missed targets
 --------------
@@ -122,10 +135,6 @@ Weaknesses
 - The fakeregfile macro of the output FIFO is taken as active-high write
   and read enables with a write mask of ones. The platform has no matching
   simulation model, so the mapping has not been simulated.
-- ACQ_STEP, ACQ_PHASE and ACQ_MAG are compared by the top-level scoreboard
-  within a window of 4 cycles, although the interface specification gives
-  the cycle in which they are written. The other registers set by internal
-  events are checked at their exact cycle.
 - A negative phase jump at the hand-off, or any negative adjustment, that
   would put an instant before the start of its beat is held in the NCO's
   carry until the phase of a later beat leaves room for it. With a step
@@ -157,7 +166,7 @@ Weaknesses
   baud 120, the hand-off of two readers, a beat after the window, falls
   past the deadline at OSR 1.25 in the Python model (sector 6 of ``make
   targets-selftest``). An ous_2r run in acquisition mode needs a shorter
-  window at that rate.
+  window at that rate, as ``acq_2r`` uses (80 bauds).
 - The ous_2r target harness writes the channel's reader offsets into the
   zone exactly and designs the joint taps from the known reader amplitudes.
   Nothing in the block estimates them, so the figures assume software

@@ -25,7 +25,8 @@ which measures line coverage. It contains:
   ADC beat to the bus that enters the packer, with every loop latency and
   the sign-sign LMS of the equalizer;
 - a control and packer model (register file, two-bank zone table, staging
-  copy timing, read-gate sequencer, status and interrupt, tap snapshot,
+  copy timing, read-gate sequencer, status and interrupt, tap snapshot of
+  each reader,
   packer and FIFO with drops and pending closes) driven by the observed
   TREADY handshakes. Every register read is compared with the value of its
   own cycle, with each internal event applied from the cycle that the
@@ -64,9 +65,11 @@ dropouts, being on the medium, hit both. Zones written by the ous_1r tests
 take the rounded mean of both readers on ``ous_2r`` (joint centre taps of
 128 each), which gives back the first reader's samples exactly when the
 second copies it, so every ous_1r test checks both banks on ``ous_2r``.
-The datapath model also runs acquisition and LMS with two readers, but no
-test checks them on ``ous_2r`` yet, so its readback zones stay in
-acquisition bypass with LMS off.
+The datapath model also runs acquisition and LMS with two readers, and the
+tests of ``ous_2r`` below check both against it. The readback zones of the
+ous_1r tests stay in acquisition bypass with LMS off on ``ous_2r``, because
+random sectors fail acquisition now and then, and a failure on ``ous_2r``
+does not mark its sector bad (see the known issues).
 
 Bound checkers (dv/sva) carry the invariants as concurrent assertions:
 one slot per NCO instant, phase continuity except at an epoch change, the
@@ -108,7 +111,7 @@ Test suites
 ==================== ============================== =================================================
 make target          what runs                      checks
 ==================== ============================== =================================================
-``test-top``         45 top-level runs of ous_1r    every stream beat, register read and status bit
+``test-top``         46 top-level runs of ous_1r    every stream beat, register read and status bit
                      on fixed seeds, two of them    against the models, with the bound checkers on
                      from a random register state
 ``test-top-vlt``     the same runs under Verilator  as above, with line coverage
@@ -118,12 +121,16 @@ make target          what runs                      checks
                                                     against an independent model
 ``test-pck``         22 unit runs of ous_pck        every stream beat and event against an
                                                     independent model
-``test-top-2r``      17 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
-                     its own tests, ten ous_1r
+``test-top-2r``      24 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
+                     its own tests, eleven ous_1r
                      tests and one run from a
                      random register state
-``test-top-2r-full`` 36 runs of ous_2r, every       as above (not in CI)
-                     ous_1r test among them
+``test-top-2r-full`` 43 runs of ous_2r: those of    as above (not in CI)
+                     ``test-top-2r`` and the
+                     ous_1r tests other than the
+                     LMS and acquisition tests,
+                     ``close_hole`` and
+                     ``status_timing``
 ``test-acq``         17 unit runs of ous_acq, one   every decision, jump, step estimate, failure,
                      from a random register state   readback and bad flag against the acquisition
                                                     model
@@ -233,6 +240,10 @@ acq_short      sectors of 1, 12 and 27 beats end before the hand-off: the failur
 acq_fields     63 sectors with windows of 1 to 63 blocks of 4 bauds and lags of
                1 to 15, so that every entry of the estimate's reciprocal tables
                is used; the accepted block count follows the window rules
+acq_timing     ACQ_STEP, ACQ_PHASE and ACQ_MAG read back to back through eight
+               hand-offs each, in two zones whose outcomes differ, with the reads
+               shifted a cycle at a time: each register must have been read in
+               the cycle before its write and in the first cycle after it
 ============== ===================================================================
 
 The output SNR of ``lms_pw50`` is measured on the channel's written bits:
@@ -261,32 +272,70 @@ that both banks read the same point of the track, and the joint taps are
 exactly zero, whatever the NCO phase, and a pair of offsets that misses the
 delay by one sample must leave a signal.
 
-============== ===================================================================
-test           case
-============== ===================================================================
-offsets        offsets of +2, -2 and 0 samples and the full spread of 4 samples,
-               fields beyond +-128 clamped, and a control that must not null
-offset_wrap    fractions that wrap across a sample boundary (-1/64 against 63/64,
-               63/64 against 1 63/64, 0 against 1 0/64), and 63/64 against
-               64/64 and -1/64 against 0 on the same track, which may differ
-               by at most one stream LSB
-lane7_offset   a step of 1.17 samples, so lane 7 fires in most beats, at offsets
-               of +2 and +1 63/64; counts the instants that read sample 11
-asperity_one   an asperity on one reader only, weighted 0 in the joint taps, on
-               each reader in turn, then a Lorentzian sector with the
-               asperity on reader 1: hold is the OR of both readers
-lookahead      DR-10 on ous_2r: S = 3.33, a loop gain that asks for jumps past
-               the clamp, joint taps at m = -2 and +2; every beat keeps two
-               instants, and the model gathers z[k+2] wherever it lies
-random_2r      random sectors as ``random``, with random offsets, amplitudes,
-               joint taps and the reader an asperity hits
-============== ===================================================================
+=============== ===================================================================
+test            case
+=============== ===================================================================
+offsets         offsets of +2, -2 and 0 samples and the full spread of 4 samples,
+                fields beyond +-128 clamped, and a control that must not null
+offset_wrap     fractions that wrap across a sample boundary (-1/64 against 63/64,
+                63/64 against 1 63/64, 0 against 1 0/64), and 63/64 against
+                64/64 and -1/64 against 0 on the same track, which may differ
+                by at most one stream LSB
+lane7_offset    a step of 1.17 samples, so lane 7 fires in most beats, at offsets
+                of +2 and +1 63/64; counts the instants that read sample 11
+asperity_one    an asperity on one reader only, weighted 0 in the joint taps, on
+                each reader in turn, then a Lorentzian sector with the
+                asperity on reader 1: hold is the OR of both readers
+lookahead       DR-10 on ous_2r: S = 3.33, a loop gain that asks for jumps past
+                the clamp, joint taps at m = -2 and +2; every beat keeps two
+                instants, and the model gathers z[k+2] wherever it lies
+random_2r       random sectors as ``random``, with random offsets, amplitudes,
+                joint taps and the reader an asperity hits
+acq_2r          hand-off at OSR 1.25, 2.0 and 3.33 with reader offsets of both
+                signs (up to -128 and +127) and unequal amplitudes: the model's
+                demodulator shift of each reader, the hand-off on the beat after
+                the window's last as planned from the rules, by baud 120, the jump
+                within 0.04 T of the preamble and the step within 500 ppm
+acq_asperity_2r an asperity on reader 1 at OSR 2.0 and on reader 0 at OSR 3.33
+                in mid-preamble: the blocks under hold, pairs, window and hand-off
+                beat as planned; then hold on reader 1 from the beat after the
+                window's last at OSR 1.25, which costs no block and defers the
+                hand-off; in each the hold must come from the named reader alone
+acq_fail_2r     the three failure causes with reader offsets (no preamble, a
+                sector that ends first, hold on reader 1 past the deadline):
+                ACQ_FAIL, ``irq``, the failure bit of ACQ_STEP, and a bad sector
+                on the TLAST beat and in SECTOR_INFO (fails, see the known issues)
+lms_hold_2r     two Lorentzian sectors with acquisition and LMS on, full-scale
+                beats on reader 1, then on reader 0, in tracking: both equalizers
+                must skip updates for hold, each must make over 100 updates, the
+                hold must come from the named reader alone, and snapshots of both
+                readers are read all through (fails, see the known issues)
+lms_snap_2r     LMS_TAP1 after reset and its errors; a Lorentzian sector with
+                reader 1 inverted (negative centre joint tap): snapshots of both
+                readers before gear 1 (the zone's taps), in mid-sector and at the
+                end beat; both readers' taps must move, differ from each other,
+                and move mostly in the same direction
+zone_switch_2r  three back-to-back acquisition sectors between a zone at OSR 2.0
+                with reader 1 offset by 90/64 sample and a zone at OSR 3.33 with
+                no offset and other joint taps; each next sector rises while the
+                last one is still in the pipeline, and each hands off with its own
+                zone's offsets and a jump within 0.04 T of its preamble
+=============== ===================================================================
+
+The acquisition tests of ``ous_2r`` build their preambles as the ous_1r
+acquisition tests do, with reader ``r`` seeing the track ``d_r`` samples
+late. The zone offset of reader ``r`` is ``64 d_r``, so both banks read the
+track at the NCO instants and the jump must still land on the bit centres.
+The hand-off beat is planned from the acquisition rules as for one reader
+and moved one beat later, because the two readers' phasors are combined in
+a stage of their own. At OSR 1.25 ``acq_2r`` uses an 80-baud window, so that
+the hand-off meets the deadline of baud 120.
 
 The ous_1r tests that ``test-top-2r`` runs on ``ous_2r`` are ``regs``,
 ``zero_phase``, ``seven``, ``osr125``, ``osr333``, ``phase_clamp``,
 ``loop_latency`` (which expects 12 beats from NCO to NCO and 8 cycles from
-interpolator output to NCO), ``hold``, ``random``, ``reset_mid`` and
-``random_init``. ``test-top-2r-full`` adds the rest.
+interpolator output to NCO), ``hold``, ``random``, ``reset_mid``,
+``acq_timing`` and ``random_init``.
 
 Acquisition unit bench
 ----------------------
@@ -376,5 +425,11 @@ follows the two-reader rules of the datapath specification, matches the
 block bit for bit in every sector, with each reader demodulated at its own
 offset, the phasors combined through the joint taps, and both equalizers
 adapting from the joint output's error. The SV model follows the same
-rules, but no top-level test of ``ous_2r`` runs acquisition or sets
-LMS_EN yet.
+rules, and the ``ous_2r`` tests ``acq_2r``, ``acq_asperity_2r``,
+``acq_fail_2r``, ``lms_hold_2r``, ``lms_snap_2r`` and ``zone_switch_2r``
+compare the block with it. In ``make test-top-2r`` the stream, every
+register read and both readers' tap snapshots agreed with the model in all
+of them, except for the bad flag and SECTOR_INFO of the sectors whose
+acquisition failed. ``acq_fail_2r`` therefore fails, and ``lms_hold_2r``
+fails too, because a bound checker holds the taps for the one-reader LMS
+delay on ``ous_2r`` (see the known issues).
