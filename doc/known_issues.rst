@@ -7,39 +7,6 @@ reason.
 
 Every feature is built.
 
-Failing tests
--------------
-
-Both tests run in ``make test-top-2r`` and fail there.
-
-================== ============================================================
-test               reason
-================== ============================================================
-``acq_fail_2r``    On ``ous_2r`` an acquisition failure sets ACQ_FAIL, the
-                   failure bit of ACQ_STEP and ``irq``, but the sector's TLAST
-                   beat carries no bad flag, and SECTOR_INFO shows neither the
-                   acquisition failure nor bad. The datapath specification has
-                   every failure mark its sector bad, and its dual-reader
-                   section makes no exception. All three causes show it. With
-                   seed 66 the first sector (no preamble, low ``|D|``) closes
-                   with TUSER 0x000 where the model has 0x100, and SECTOR_INFO
-                   reads 0x00000140 where the model has 0x00090140. The
-                   readback zones of the ous_1r tests stay in acquisition
-                   bypass on ``ous_2r`` until this is fixed, because ``random``
-                   and ``random_2r`` meet the same fault there.
-``lms_hold_2r``    The equalizer's bound checker (``a_lms_hold_freeze``) holds
-                   the taps still 33 cycles (OUS_LMS_DELAY + 1) after a beat
-                   with hold, which is the one-reader timing. On ``ous_2r`` the
-                   update of beat b is written at the end of cycle b + 38, so
-                   the taps may change in cycle b + 36 by the update of beat
-                   b - 3, and the assertion fires on the first hold in gear 1
-                   or 2 while LMS adapts. The block and the model agree in
-                   every stream beat, register read and snapshot of the run,
-                   and with the checker's delay set to OUS_LMS_DELAY_2R + 1 on
-                   ``ous_2r`` the run passes. The checker needs that delay per
-                   variant.
-================== ============================================================
-
 Missed targets
 --------------
 

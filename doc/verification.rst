@@ -76,7 +76,7 @@ one slot per NCO instant, phase continuity except at an epoch change, the
 step frozen under hold, strictly increasing timestamps, AXI4-Stream and APB
 rules, FIFO never written full or read empty, TLAST count against closes,
 at most one sync verdict per sector, in the equalizer the taps frozen 33
-cycles after a beat with hold and still while LMS_EN is clear, and on
+cycles (36 on ``ous_2r``) after a beat with hold and still while LMS_EN is clear, and on
 ``ous_2r`` the joint equalizer bus three cycles behind the slots with every
 joint sample recomputed from the taps.
 

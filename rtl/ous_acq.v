@@ -54,7 +54,8 @@ module ous_acq #(
   localparam integer EST_POS = 10;
   localparam integer FLAG_W = 8;
   localparam integer COUNT_W = OUS_ACQ_MAG_W + 7 + 6;
-  localparam integer BAD_DELAY = OUS_LAT_NCO + OUS_LAT_ITP + OUS_LAT_TL + OUS_LAT_SM -
+  localparam integer JEQ_DELAY = (READERS == 2) ? OUS_LAT_JEQ : 0;
+  localparam integer BAD_DELAY = OUS_LAT_NCO + OUS_LAT_ITP + JEQ_DELAY + OUS_LAT_TL + OUS_LAT_SM -
       OUS_LAT_FE - OUS_LAT_FSE - OUS_LAT_ACQ + 1;
   localparam integer TERM_W = 32;
   localparam integer MSUM_W = 11;

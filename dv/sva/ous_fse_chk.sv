@@ -1,5 +1,7 @@
 // Equalizer tap capture and flag latency
-module ous_fse_chk (
+module ous_fse_chk #(
+    parameter integer READERS = 1
+) (
     clk,
     rst_n,
     fe_sf,
@@ -22,6 +24,7 @@ module ous_fse_chk (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer TAPS_W = OUS_FSE_TAPS * OUS_TAP_W;
+  localparam integer LMS_DELAY = (READERS == 2) ? OUS_LMS_DELAY_2R : OUS_LMS_DELAY;
 
   input logic clk;
   // The reset only disables the assertions here
@@ -49,9 +52,10 @@ module ous_fse_chk (
   a_taps_load :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |=> fse_taps == $past(cfg_fse_taps));
 
-  // LMS. An update from beat b is written at the end of cycle b + 35, so
-  // the taps it moves show in cycle b + 36; beat b's hold is at this input in
-  // cycle b + 3. A start beat in cycle b + 35 loads the zone's taps instead.
+  // LMS. An update from beat b is written at the end of cycle b + 35 (b + 38
+  // in ous_2r), so the taps it moves show a cycle later; beat b's hold is at
+  // this input in cycle b + 3. A start beat in the write cycle loads the
+  // zone's taps instead.
   logic lms_en;
 
   always @(posedge clk or negedge rst_n)
@@ -60,7 +64,7 @@ module ous_fse_chk (
 
   a_lms_hold_freeze :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    fe_hold |-> ##(OUS_LMS_DELAY + 1) ($stable(fse_taps) || $past(start)));
+    fe_hold |-> ##(LMS_DELAY + 1) ($stable(fse_taps) || $past(start)));
 
   a_lms_off :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -81,7 +85,9 @@ module ous_fse_chk (
 
 endmodule
 
-bind ous_fse ous_fse_chk u_fse_chk (
+bind ous_fse ous_fse_chk #(
+    .READERS(READERS)
+) u_fse_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .fe_sf       (fe_sf),
