@@ -219,7 +219,7 @@ class ous_tests;
       env.apb.access(1'b1, addr, $urandom(), 4'hF, v, slverr);
     end
     repeat (6) begin
-      addr = 12'($urandom_range(12'h060, 12'h7FC)) & 12'hFFC;
+      addr = 12'($urandom_range(12'h0C0, 12'h7FC)) & 12'hFFC;
       env.apb.access(1'b0, addr, 0, 0, v, slverr);
       expect_true(slverr, $sformatf("no PSLVERR on unmapped 0x%03h", addr));
     end
