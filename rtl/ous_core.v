@@ -68,6 +68,7 @@ module ous_core #(
   wire [                       READERS-1:0] fe_hold_event;
   wire [                    OUS_STEP_W-1:0] itp_step;
   wire                                      itp_step_sat;
+  wire                                      itp_freq_lim;
   wire                                      sm_found;
   wire [                    OUS_BIDX_W-1:0] sm_stamp_bidx;
   wire [                   OUS_STAMP_W-1:0] sm_stamp_time;
@@ -116,6 +117,7 @@ module ous_core #(
       .fe_hold_event    (|fe_hold_event),
       .itp_step         (itp_step),
       .itp_step_sat     (itp_step_sat),
+      .itp_freq_lim     (itp_freq_lim),
       .sm_found         (sm_found),
       .sm_stamp_bidx    (sm_stamp_bidx),
       .sm_stamp_time    (sm_stamp_time),
@@ -150,6 +152,7 @@ module ous_core #(
   wire [31:0] zone_acq_ref = ctl_zone_stage[32*OUS_ZW_ACQ_REF+:32];
   wire [159:0] zone_jeq = ctl_zone_stage[32*OUS_ZW_JEQ_TAP0+:160];
   wire [31:0] zone_offset = ctl_zone_stage[32*OUS_ZW_OFFSET+:32];
+  wire [31:0] zone_freq_lim = ctl_zone_stage[32*OUS_ZW_FREQ_LIM+:32];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Joint taps, reader r at [50r+10i+9:50r+10i] for tap m = i-2
@@ -327,6 +330,7 @@ module ous_core #(
       .lad_sf         (lad_sf),
       .lad_hold       (lad_hold),
       .cfg_step       (zone_step[OUS_STEP_W-1:0]),
+      .cfg_freq_lim   (zone_freq_lim),
       .cfg_acq_mode   (zone_acq_mode),
       .cfg_offset     (zone_offsets),
       .tl_loop_valid  (tl_loop_valid),
@@ -350,7 +354,8 @@ module ous_core #(
       .itp_hold       (itp_hold),
       .itp_start_phase(itp_start_phase),
       .itp_step       (itp_step),
-      .itp_step_sat   (itp_step_sat)
+      .itp_step_sat   (itp_step_sat),
+      .itp_freq_lim   (itp_freq_lim)
   );
 
   // Joint stream: the joint equalizer with two readers, reader 0 with one

@@ -43,6 +43,7 @@ module ous_ctl_regs #(
     input  wire        fe_hold_event,
     input  wire [23:0] itp_step,
     input  wire        itp_step_sat,
+    input  wire        itp_freq_lim,
     input  wire        sm_found,
     input  wire [15:0] sm_stamp_bidx,
     input  wire [21:0] sm_stamp_time,
@@ -146,6 +147,7 @@ module ous_ctl_regs #(
   assign ctl_status_set[OUS_ST_STEP_SAT]    = itp_step_sat;
   assign ctl_status_set[OUS_ST_HOLD]        = fe_hold_event;
   assign ctl_status_set[OUS_ST_COPY_DONE]   = ctl_copy_done;
+  assign ctl_status_set[OUS_ST_FREQ_LIM]    = itp_freq_lim;
 
   // Event registers
   wire [15:0] ctl_sync_index_next = sm_found ? sm_stamp_bidx : ctl_sync_index;

@@ -14,6 +14,7 @@ module ous_itp #(
     lad_sf,
     lad_hold,
     cfg_step,
+    cfg_freq_lim,
     cfg_acq_mode,
     cfg_offset,
     tl_loop_valid,
@@ -37,7 +38,8 @@ module ous_itp #(
     itp_hold,
     itp_start_phase,
     itp_step,
-    itp_step_sat
+    itp_step_sat,
+    itp_freq_lim
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -66,6 +68,7 @@ module ous_itp #(
   input wire [OUS_SF_W-1:0] lad_sf;
   input wire lad_hold;
   input wire [OUS_STEP_W-1:0] cfg_step;
+  input wire [31:0] cfg_freq_lim;
   input wire [31:0] cfg_acq_mode;
   /* verilator lint_off UNUSEDSIGNAL */
   // A single reader has no offset
@@ -93,6 +96,7 @@ module ous_itp #(
   output wire [OUS_PHASE_W-1:0] itp_start_phase;
   output wire [OUS_STEP_W-1:0] itp_step;
   output wire itp_step_sat;
+  output wire itp_freq_lim;
 
   genvar reader;
 
@@ -104,6 +108,7 @@ module ous_itp #(
   wire itp_hold_s1;
   wire [OUS_EPOCH_W-1:0] itp_epoch_s1;
   wire itp_release_s1;
+  wire [1:0] itp_wrap_s1;
 
   ous_nco u_nco (
       .clk            (clk),
@@ -111,6 +116,7 @@ module ous_itp #(
       .lad_sf         (lad_sf),
       .lad_hold       (lad_hold),
       .cfg_step       (cfg_step),
+      .cfg_freq_lim   (cfg_freq_lim),
       .tl_loop_valid  (tl_loop_valid),
       .tl_loop_adj    (tl_loop_adj),
       .tl_loop_dstep  (tl_loop_dstep),
@@ -126,9 +132,11 @@ module ous_itp #(
       .itp_hold_s1    (itp_hold_s1),
       .itp_epoch_s1   (itp_epoch_s1),
       .itp_release_s1 (itp_release_s1),
+      .itp_wrap_s1    (itp_wrap_s1),
       .itp_start_phase(itp_start_phase),
       .itp_step       (itp_step),
-      .itp_step_sat   (itp_step_sat)
+      .itp_step_sat   (itp_step_sat),
+      .itp_freq_lim   (itp_freq_lim)
   );
 
   // Indexes, tracking and slot pipeline
@@ -147,6 +155,7 @@ module ous_itp #(
       .itp_hold_s1   (itp_hold_s1),
       .itp_epoch_s1  (itp_epoch_s1),
       .itp_release_s1(itp_release_s1),
+      .itp_wrap_s1   (itp_wrap_s1),
       .itp_cnt_s3    (itp_cnt_s3),
       .itp_lane_s3   (itp_lane_s3),
       .itp_slot_cnt  (itp_slot_cnt),

@@ -2,6 +2,8 @@
 // tracking flag, and the pipeline that carries the slot lanes, phases and
 // flags alongside the Farrow stages. In bypass mode tracking starts at the
 // HANDOFF baud, otherwise on the beat after acquisition releases the loop.
+// The hand-off beat adds its m to the baud index, so the index keeps
+// counting the written grid across a skipped or repeated preamble baud.
 module ous_itp_seq (
     clk,
     rst_n,
@@ -14,6 +16,7 @@ module ous_itp_seq (
     itp_hold_s1,
     itp_epoch_s1,
     itp_release_s1,
+    itp_wrap_s1,
     itp_cnt_s3,
     itp_lane_s3,
     itp_slot_cnt,
@@ -55,6 +58,7 @@ module ous_itp_seq (
   input wire itp_hold_s1;
   input wire [OUS_EPOCH_W-1:0] itp_epoch_s1;
   input wire itp_release_s1;
+  input wire [1:0] itp_wrap_s1;
   output reg [OUS_CNT_W-1:0] itp_cnt_s3;
   output reg [LANE_BUS_W-1:0] itp_lane_s3;
   output reg [OUS_CNT_W-1:0] itp_slot_cnt;
@@ -103,8 +107,9 @@ module ous_itp_seq (
       itp_sidx_last  <= {OUS_SIDX_W{1'b0}};
       itp_track_hold <= 1'b0;
     end else begin
-      itp_bidx_next  <= itp_bidx_s1 + {{(OUS_BIDX_W - OUS_CNT_W) {1'b0}}, itp_bauds_s1};
-      itp_sidx_last  <= itp_sidx_s1;
+      itp_bidx_next  <= itp_bidx_s1 + {{(OUS_BIDX_W - OUS_CNT_W) {1'b0}}, itp_bauds_s1} +
+          {{(OUS_BIDX_W - 2) {itp_wrap_s1[1]}}, itp_wrap_s1};
+      itp_sidx_last <= itp_sidx_s1;
       itp_track_hold <= itp_track_s1 | (itp_track_hold & ~itp_start_s1) | itp_released_s1;
     end
   end

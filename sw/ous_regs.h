@@ -60,7 +60,8 @@
 #define OUS_ST_STEP_SAT (1u << 7)
 #define OUS_ST_HOLD (1u << 8)
 #define OUS_ST_COPY_DONE (1u << 9)
-#define OUS_ST_ALL 0x000003FFu
+#define OUS_ST_FREQ_LIM (1u << 10)
+#define OUS_ST_ALL 0x000007FFu
 
 /* ZONE_COMMIT */
 #define OUS_ZONE_COMMIT_SHIFT 0u
@@ -159,6 +160,7 @@
 #define OUS_ZW_ACQ_REF 19u
 #define OUS_ZW_OFFSET 20u
 #define OUS_ZW_JEQ_TAP0 21u
+#define OUS_ZW_FREQ_LIM 26u
 
 /* STEP and RSTEP */
 #define OUS_ZF_STEP_SHIFT 0u
@@ -255,5 +257,10 @@
 #define OUS_ZF_JEQ_R1_SHIFT 16u
 #define OUS_ZF_JEQ_R1_MASK 0x03FF0000u
 #define OUS_JEQ_TAP_ONE 256
+
+/* FREQ_LIM, limit in 2^-22 sample around the step at the start of tracking */
+#define OUS_ZF_FLIM_SHIFT 0u
+#define OUS_ZF_FLIM_MASK 0x0000FFFFu
+#define OUS_ZF_FLIM_EN (1u << 16)
 
 #endif /* OUS_REGS_H */

@@ -50,7 +50,8 @@ localparam integer OUS_ST_CLOSE_LOST = 6;
 localparam integer OUS_ST_STEP_SAT = 7;
 localparam integer OUS_ST_HOLD = 8;
 localparam integer OUS_ST_COPY_DONE = 9;
-localparam integer OUS_ST_W = 10;
+localparam integer OUS_ST_FREQ_LIM = 10;
+localparam integer OUS_ST_W = 11;
 
 // SEQ_STATUS fields
 localparam integer OUS_SEQ_ZONE_LSB = 0;
@@ -118,6 +119,7 @@ localparam integer OUS_ZW_ACQ_LIMIT = 18;
 localparam integer OUS_ZW_ACQ_REF = 19;
 localparam integer OUS_ZW_OFFSET = 20;
 localparam integer OUS_ZW_JEQ_TAP0 = 21;
+localparam integer OUS_ZW_FREQ_LIM = 26;
 
 // FE_CTRL fields
 localparam integer OUS_ZF_GREF_LSB = 0;
@@ -180,3 +182,8 @@ localparam integer OUS_ZF_OFS_W = 9;
 localparam integer OUS_ZF_JEQ0_LSB = 0;
 localparam integer OUS_ZF_JEQ1_LSB = 16;
 localparam integer OUS_ZF_JEQ_W = 10;
+
+// FREQ_LIM fields, limit in 2^-22 sample
+localparam integer OUS_ZF_FLIM_LSB = 0;
+localparam integer OUS_ZF_FLIM_W = 16;
+localparam integer OUS_ZF_FLIM_EN = 16;
