@@ -30,7 +30,8 @@ module ous_ctl_chk (
     ctl_stale,
     ctl_lock,
     ctl_status,
-    ctl_irq_en
+    ctl_irq_en,
+    itp_freq_lim
 );
 
   // The shared includes hold every width of the block, and one integer is
@@ -77,6 +78,7 @@ module ous_ctl_chk (
   input logic ctl_lock;
   input logic [OUS_ST_W-1:0] ctl_status;
   input logic [OUS_ST_W-1:0] ctl_irq_en;
+  input logic itp_freq_lim;
 
   localparam logic [WORD_AW:0] COPY_WORDS = OUS_ZONE_WORDS[WORD_AW:0];
   localparam integer BUS_W = OUS_APB_AW + 1 + 32 + 4;
@@ -270,6 +272,13 @@ module ous_ctl_chk (
       |(ctl_status & ctl_irq_en)
   ));
 
+  // Frequency limit events are sticky in STATUS
+  a_freq_lim_status :
+  assert property (@(posedge clk) disable iff (live !== 1'b1)
+      itp_freq_lim |=> ctl_status[OUS_ST_FREQ_LIM]);
+
+  c_freq_lim :
+  cover property (@(posedge clk) disable iff (live !== 1'b1) itp_freq_lim);
   c_copy_done :
   cover property (@(posedge clk) disable iff (live !== 1'b1) ctl_copy_done);
   c_zerr_copy :
@@ -314,5 +323,6 @@ bind ous_ctl ous_ctl_chk u_ctl_chk (
     .ctl_stale        (u_seq.ctl_stale),
     .ctl_lock         (u_seq.ctl_lock),
     .ctl_status       (u_regs.ctl_status),
-    .ctl_irq_en       (u_regs.ctl_irq_en)
+    .ctl_irq_en       (u_regs.ctl_irq_en),
+    .itp_freq_lim     (itp_freq_lim)
 );
