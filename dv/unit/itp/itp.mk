@@ -8,11 +8,11 @@ ITP_RTL := rtl/ous_itp.v rtl/ous_nco.v rtl/ous_itp_seq.v rtl/ous_itp_lane_dec.v 
 	rtl/ous_itp_bank.v rtl/ous_farrow.v rtl/ous_itp_mu_table.v
 
 # test:seed pairs, the second list from a random register state
-ITP_RUNS := boundary:1 adj_clamp:2 step_sat:3 seven:4 hold_track:5 epoch:6 start_hold:7 \
+ITP_RUNS := boundary:1 adj_rule:2 handoff:14 freq_lim:15 step_sat:3 seven:4 hold_track:5 epoch:6 start_hold:7 \
 	reset:8 zone_err:9 random:11 random:12 random:13
 ITP_RAND_RUNS := random:21 reset:22
 # Two interpolator banks, reader offsets at 0
-ITP_TWO_RUNS := random:31 boundary:32
+ITP_TWO_RUNS := random:31 boundary:32 handoff:33
 
 .PHONY: test-itp lint-itp elab-itp
 

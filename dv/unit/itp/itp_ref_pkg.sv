@@ -7,8 +7,8 @@ package itp_ref_pkg;
   localparam int FracW = 22;
   localparam longint One = longint'(1) <<< FracW;
   localparam longint BeatLen = 8 * One;
-  localparam longint Guard = One / 64;
-  localparam longint StepMin = 64'h492493;
+  localparam longint StepMin = 64'h4A4925;
+  localparam longint AdjLimit = One / 8;
   localparam longint StepMax = 15 * One / 4;
   localparam longint StepReset = 2 * One;
   localparam int SfStart = 0;
@@ -22,6 +22,7 @@ package itp_ref_pkg;
     int x[MaxReaders][Lanes];
     longint cfg_step;
     bit [31:0] cfg_acq;
+    bit [31:0] cfg_limit;
   } beat_t;
 
   typedef struct {
@@ -30,6 +31,14 @@ package itp_ref_pkg;
     longint dstep;
     int epoch;
   } loop_t;
+
+  // Acquisition outcome for a beat, as it arrives one cycle ahead of it
+  typedef struct {
+    bit handoff;
+    bit closes;
+    longint jump;
+    longint step;
+  } acq_t;
 
   typedef struct {
     // Slot bus
@@ -47,23 +56,30 @@ package itp_ref_pkg;
     // NCO after the beat
     longint step;
     longint phase;
-    longint carry;
+    longint ref_step;
     bit step_sat;
+    bit freq_lim;
     // What happened, for the tests' coverage
     int n;
+    int n0;
+    int wrap;
     bit exact_wrap;
     bit exact_end;
-    bit clamp_high;
-    bit clamp_low;
-    bit carry_in;
-    bit carry_sat;
-    bit carry_drop;
+    bit extra;
+    bit adj_neg;
+    bit adj_pos;
+    bit adj_edge;
+    bit adj_sat;
+    bit handoff;
     bit applied;
     bit drop_epoch;
     bit drop_hold;
     bit drop_idle;
     bit sat_high;
     bit sat_low;
+    bit lim_high;
+    bit lim_low;
+    bit hold_at_limit;
     bit start_hold_load;
   } rec_t;
 
@@ -87,11 +103,20 @@ package itp_ref_pkg;
     return int'(sat_signed(x0 + ((t * 683 + (longint'(1) <<< 21)) >>> 22), 10));
   endfunction
 
+  function automatic longint clamp(longint value, longint low, longint high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
   class itp_ref;
     longint step;
     longint phase;
-    longint carry;
+    longint ref_step;
+    longint limit;
+    bit limit_en;
     int epoch;
+    bit epoch_step;
     int next_bidx;
     int last_sidx;
     bit closed;
@@ -106,8 +131,11 @@ package itp_ref_pkg;
     function void reset();
       step = StepReset;
       phase = 0;
-      carry = 0;
+      ref_step = StepReset;
+      limit = 0;
+      limit_en = 0;
       epoch = 0;
+      epoch_step = 0;
       next_bidx = 0;
       last_sidx = 0;
       closed = 0;
@@ -116,115 +144,134 @@ package itp_ref_pkg;
       seen_start = 0;
     endfunction
 
-    // One NCO beat. lr is the loop result registered in the cycle before.
-    function rec_t nco(beat_t b, loop_t lr);
+    // One NCO beat. lr is the loop result and acq the acquisition outcome
+    // registered in the cycle before.
+    function rec_t nco(beat_t b, loop_t lr, acq_t acq);
       rec_t r;
       bit start = b.sf[SfStart] && !b.sf[SfZerr];
       bit active = b.sf[SfActive];
       bit steer = active && !start;
+      bit jump;
       longint t;
-      longint inst[8];
+      longint inst[9];
+      longint x[Slots];
       longint q;
       longint v;
-      longint u;
       longint a;
       longint ds;
-      longint c_in;
       longint sum;
+      longint bounded;
+      int n0;
       int n;
+      int m;
 
       r = '{default: 0};
       r.sf = b.sf;
       r.hold = b.hold;
 
-      // Epoch and the step in use
+      // Epoch: one more on a start beat and on the beat after a hand-off
+      if (epoch_step) epoch = (epoch + 1) % 16;
+      epoch_step = 0;
       if (start) epoch = (epoch + 1) % 16;
       r.epoch = epoch;
-      t = b.cfg_step;
-      if (start) begin
-        if (t < StepMin) t = StepMin;
-        if (t > StepMax) t = StepMax;
-      end else begin
-        t = step;
-      end
+      t = start ? clamp(b.cfg_step, StepMin, StepMax) : step;
 
-      // Loop result, taken only by an active beat after the start beat
+      // The hand-off beat is active and without hold
+      jump = acq.handoff && steer && !b.hold;
+      r.handoff = jump;
+
+      // Loop result, taken only by an active beat after the start beat, and
+      // saturated to an eighth of a sample
       a  = 0;
       ds = 0;
-      if (lr.valid) begin
+      if (lr.valid && !acq.handoff) begin
         if (lr.epoch != epoch) r.drop_epoch = 1;
         else if (!steer) r.drop_idle = 1;
         else if (b.hold) r.drop_hold = 1;
         else begin
           r.applied = 1;
-          a = lr.adj;
+          a = clamp(lr.adj, -AdjLimit, AdjLimit - 1);
           ds = lr.dstep;
+          r.adj_sat = (a != lr.adj);
+          r.adj_edge = (a == -AdjLimit || a == AdjLimit - 1);
         end
       end
 
-      // Instants
-      n = 0;
-      for (int j = 0; j < 8; j++) begin
+      // Regular instants
+      n0 = 0;
+      for (int j = 0; j <= 8; j++) begin
         inst[j] = phase + j * t;
-        if (inst[j] < BeatLen) n = j + 1;
+        if (inst[j] < BeatLen) n0 = j + 1;
       end
-      if (n > Slots) $fatal(1, "model: %0d instants at step %0h", n, t);
-      r.n = n;
-      r.exact_end = (inst[n] == BeatLen);
+      if (n0 > Slots) $fatal(1, "model: %0d instants at step %0h", n0, t);
+      r.n0 = n0;
+      r.exact_end = (inst[n0] == BeatLen);
+      q = inst[n0] - BeatLen;
+      for (int j = 0; j < n0; j++) x[j] = inst[j];
 
-      // Next phase and carry
-      c_in = steer ? carry : 0;
-      r.carry_drop = !steer && carry != 0;
-      r.carry_in = (c_in != 0);
-      q = inst[n] - BeatLen;
-      v = q + a + c_in;
-      u = BeatLen - t - Guard;
-      phase = v;
-      if (phase < 0) begin
-        phase = 0;
-        r.clamp_low = 1;
+      // Next phase and the instant that a negative V adds
+      n = n0;
+      m = 0;
+      if (jump) begin
+        v = q + acq.jump;
+        if (v < 0) m = 1;
+        else if (v >= acq.step) m = -1;
+        phase = v + m * acq.step;
+      end else begin
+        v = q + a;
+        r.adj_neg = (a < 0);
+        r.adj_pos = (a > 0);
+        if (v >= 0) begin
+          phase = v;
+        end else begin
+          if (n0 >= Slots) $fatal(1, "model: extra instant after %0d at step %0h", n0, t);
+          x[n0] = inst[n0] + a;
+          n = n0 + 1;
+          phase = v + t;
+          r.extra = 1;
+        end
       end
-      if (phase > u) begin
-        phase = u;
-        r.clamp_high = 1;
-      end
-      carry = sat_signed(v - phase, 26);
-      r.carry_sat = (carry != v - phase);
+      r.n = n;
+      r.wrap = m;
 
       // Step, first match wins
       if (start) begin
         r.step_sat = (t != b.cfg_step);
         r.start_hold_load = b.hold && (t != step);
         step = t;
+        ref_step = t;
+        limit = b.cfg_limit[15:0];
+        limit_en = b.cfg_limit[16];
       end else if (b.hold) begin
-        step = step;
+        r.hold_at_limit = active && limit_en && (step == ref_step - limit || step == ref_step + limit);
+      end else if (jump) begin
+        step = acq.step;
+        ref_step = acq.step;
       end else if (active) begin
         sum = step + ds;
-        if (sum < StepMin) begin
-          sum = StepMin;
-          r.step_sat = 1;
-          r.sat_low = 1;
-        end
-        if (sum > StepMax) begin
-          sum = StepMax;
-          r.step_sat = 1;
-          r.sat_high = 1;
-        end
-        step = sum;
+        bounded = limit_en ? clamp(sum, ref_step - limit, ref_step + limit) : sum;
+        r.freq_lim = (bounded != sum);
+        r.lim_low = (bounded > sum);
+        r.lim_high = (bounded < sum);
+        step = clamp(bounded, StepMin, StepMax);
+        r.step_sat = (step != bounded);
+        r.sat_low = (step > bounded);
+        r.sat_high = (step < bounded);
       end
+      if (jump) epoch_step = 1;
       r.step  = step;
       r.phase = phase;
-      r.carry = carry;
+      r.ref_step = ref_step;
 
       // Slots
       r.cnt   = active ? n : 0;
       for (int j = 0; j < r.cnt; j++) begin
-        r.lane[j] = int'(inst[j] / One);
-        r.mu[j]   = int'((inst[j] % One) / (One / 64));
-        if (inst[j] % One == 0) r.exact_wrap = 1;
+        r.lane[j] = int'(x[j] / One);
+        r.mu[j]   = int'((x[j] % One) / (One / 64));
+        if (x[j] % One == 0) r.exact_wrap = 1;
       end
 
-      // Indexes and tracking
+      // Indexes and tracking. The hand-off beat adds n + m.
       if (start) begin
         handoff = b.cfg_acq[15:0];
         bypass = b.cfg_acq[16];
@@ -242,7 +289,8 @@ package itp_ref_pkg;
       r.bidx = next_bidx;
       if (active && bypass && r.bidx >= handoff) closed = 1;
       r.track = active && closed;
-      if (active) next_bidx = (next_bidx + r.cnt) % 65536;
+      if (active) next_bidx = (next_bidx + r.cnt + m + 65536) % 65536;
+      if (acq.closes && !bypass) closed = 1;
       return r;
     endfunction
 

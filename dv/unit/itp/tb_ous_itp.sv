@@ -17,11 +17,16 @@ module tb_ous_itp #(
   logic lad_hold = 1'b0;
   logic [23:0] cfg_step = '0;
   logic [31:0] cfg_acq_mode = '0;
+  logic [31:0] cfg_freq_lim = '0;
   logic [READERS*9-1:0] cfg_offset = '0;
   logic tl_loop_valid = 1'b0;
   logic [25:0] tl_loop_adj = '0;
   logic [15:0] tl_loop_dstep = '0;
   logic [3:0] tl_loop_epoch = '0;
+  logic acq_handoff = 1'b0;
+  logic acq_release = 1'b0;
+  logic [25:0] acq_jump = '0;
+  logic [23:0] acq_step = '0;
   logic [2:0] itp_slot_cnt;
   logic [READERS*70-1:0] itp_slot_data;
   logic [20:0] itp_slot_lane;
@@ -34,6 +39,7 @@ module tb_ous_itp #(
   logic itp_hold;
   logic [23:0] itp_step;
   logic itp_step_sat;
+  logic itp_freq_lim;
 
   always #1.5 clk = ~clk;
 
@@ -46,16 +52,17 @@ module tb_ous_itp #(
       .lad_sf       (lad_sf),
       .lad_hold     (lad_hold),
       .cfg_step     (cfg_step),
+      .cfg_freq_lim (cfg_freq_lim),
       .cfg_acq_mode (cfg_acq_mode),
       .cfg_offset   (cfg_offset),
       .tl_loop_valid(tl_loop_valid),
       .tl_loop_adj  (tl_loop_adj),
       .tl_loop_dstep(tl_loop_dstep),
       .tl_loop_epoch(tl_loop_epoch),
-      .acq_handoff  (1'b0),
-      .acq_release  (1'b0),
-      .acq_jump     (26'd0),
-      .acq_step     (24'd0),
+      .acq_handoff  (acq_handoff),
+      .acq_release  (acq_release),
+      .acq_jump     (acq_jump),
+      .acq_step     (acq_step),
       .itp_slot_cnt (itp_slot_cnt),
       .itp_slot_data(itp_slot_data),
       .itp_slot_lane(itp_slot_lane),
@@ -68,7 +75,8 @@ module tb_ous_itp #(
       .itp_hold     (itp_hold),
       .itp_step     (itp_step),
       .itp_start_phase(),
-      .itp_step_sat (itp_step_sat)
+      .itp_step_sat (itp_step_sat),
+      .itp_freq_lim (itp_freq_lim)
   );
 
   // Stimulus plan, one entry per beat
@@ -78,6 +86,10 @@ module tb_ous_itp #(
   bit plan_hold[];
   longint plan_step[];
   bit [31:0] plan_acq[];
+  bit [31:0] plan_limit[];
+  acq_t plan_outcome[];
+  longint plan_estimate[];
+  int plan_tag[];
   longint plan_adj[];
   longint plan_dstep[];
   bit plan_bad_epoch[];
@@ -95,18 +107,39 @@ module tb_ous_itp #(
   int tests_failed;
   bit test_ok;
 
-  // Counts of what the run went through
+  // Counts of what the run went through, some of them per tag of the plan
+  localparam int Tags = 16;
   int n_active;
   int n_slots;
   int n_track;
   int n_seven_then_none;
   int n_exact_wrap;
   int n_exact_end;
-  int n_clamp_high;
-  int n_clamp_low;
-  int n_carry_in;
-  int n_carry_sat;
-  int n_carry_drop;
+  int n_extra[Tags];
+  int n_kept_neg[Tags];
+  int n_adj_pos[Tags];
+  int n_seven_extra;
+  int n_adj_sat_pos;
+  int n_adj_sat_neg;
+  int n_edge_pos;
+  int n_edge_neg;
+  int run_pos;
+  int run_neg;
+  int run_pos_max;
+  int run_neg_max;
+  int n_handoff;
+  int n_wrap_up;
+  int n_wrap_down;
+  int n_wrap_none;
+  int n_jump_max;
+  int n_jump_min;
+  int n_fail_release;
+  int n_lim_low[Tags];
+  int n_lim_high[Tags];
+  int n_lim_sat_low;
+  int n_lim_sat_high;
+  int n_hold_at_limit;
+  int n_lim_off_ref;
   int n_applied;
   int n_drop_epoch;
   int n_drop_hold;
@@ -129,6 +162,10 @@ module tb_ous_itp #(
     plan_hold = new[len];
     plan_step = new[len];
     plan_acq = new[len];
+    plan_limit = new[len];
+    plan_outcome = new[len];
+    plan_estimate = new[len];
+    plan_tag = new[len];
     plan_adj = new[len];
     plan_dstep = new[len];
     plan_bad_epoch = new[len];
@@ -138,6 +175,10 @@ module tb_ous_itp #(
       plan_hold[c] = 0;
       plan_step[c] = 2 * One;
       plan_acq[c] = '0;
+      plan_limit[c] = '0;
+      plan_outcome[c] = '{default: 0};
+      plan_estimate[c] = 2 * One;
+      plan_tag[c] = 0;
       plan_adj[c] = 0;
       plan_dstep[c] = 0;
       plan_bad_epoch[c] = 0;
@@ -151,15 +192,38 @@ module tb_ous_itp #(
   // beats ahead, never before the previous start, and kept until the next
   // sector sets its own.
   function automatic void add_sector(int first, int len, longint step, int handoff, bit bypass,
-                                     bit zerr = 0);
+                                     bit zerr = 0, bit [31:0] limit = 0, int tag = 0);
     int setup = (first - 2 > plan_last_start + 1) ? first - 2 : plan_last_start + 1;
     plan_last_start = first;
-    for (int c = first; c < first + len && c < plan_len; c++) plan_gate[c] = 1;
+    for (int c = first; c < first + len && c < plan_len; c++) begin
+      plan_gate[c] = 1;
+      plan_tag[c]  = tag;
+    end
     plan_zerr[first] = zerr;
     for (int c = (setup > 0 ? setup : 0); c < plan_len; c++) begin
-      plan_step[c] = step;
-      plan_acq[c]  = {15'd0, bypass, 16'(handoff)};
+      plan_step[c]  = step;
+      plan_acq[c]   = {15'd0, bypass, 16'(handoff)};
+      plan_limit[c] = limit;
     end
+  endfunction
+
+  // Hand-off on beat at with jump and estimate, which acquisition puts out
+  // one cycle ahead of the beat. The estimate is steady from 20 beats ahead.
+  // The beat must be active, and hold is taken off it.
+  function automatic void add_handoff(int at, longint jump, longint estimate);
+    plan_outcome[at] = '{handoff: 1, closes: 1, jump: jump, step: estimate};
+    plan_hold[at] = 0;
+    for (int c = (at > 20 ? at - 20 : 0); c < plan_len; c++) plan_estimate[c] = estimate;
+  endfunction
+
+  // Acquisition failure on beat at: the loop closes with no jump
+  function automatic void add_failure(int at);
+    plan_outcome[at] = '{handoff: 0, closes: 1, jump: 0, step: 0};
+  endfunction
+
+  // Jump for a preamble phase e of the new step, as acquisition forms it
+  function automatic longint jump_of(longint phase_error, longint estimate);
+    return ((-phase_error) * estimate + (longint'(1) <<< 15)) >>> 16;
   endfunction
 
   function automatic void add_hold(int first, int len);
@@ -196,6 +260,7 @@ module tb_ous_itp #(
       beats[c].hold = plan_hold[c];
       beats[c].cfg_step = plan_step[c];
       beats[c].cfg_acq = plan_acq[c];
+      beats[c].cfg_limit = plan_limit[c];
     end
   endfunction
 
@@ -237,6 +302,7 @@ module tb_ous_itp #(
     lad_hold = b.hold;
     cfg_step = 24'(b.cfg_step);
     cfg_acq_mode = b.cfg_acq;
+    cfg_freq_lim = b.cfg_limit;
   endtask
 
   // Compare the slot bus with the model
@@ -284,24 +350,27 @@ module tb_ous_itp #(
   // Compare the NCO registers with the model after beat t
   task automatic check_nco(int t, rec_t e);
     longint phase = longint'(u_dut.u_nco.itp_phase);
-    longint carry = longint'($signed(u_dut.u_nco.itp_carry));
+    longint ref_step = longint'(u_dut.u_nco.itp_ref_step);
     checks++;
-    if (phase != e.phase || carry != e.carry || longint'(itp_step) != e.step ||
-        itp_step_sat != e.step_sat || int'(u_dut.u_nco.itp_epoch) != e.epoch) begin
+    if (phase != e.phase || longint'(itp_step) != e.step || ref_step != e.ref_step ||
+        itp_step_sat != e.step_sat || itp_freq_lim != e.freq_lim ||
+        int'(u_dut.u_nco.itp_epoch_s1) != e.epoch) begin
       mismatches++;
       if (mismatches <= ShowMax)
         $error(
-            "beat %0d: P %h/%h C %0d/%0d S %h/%h sat %0d/%0d epoch %0d/%0d",
+            "beat %0d: P %h/%h S %h/%h S_0 %h/%h sat %0d/%0d lim %0d/%0d epoch %0d/%0d",
             t,
             phase,
             e.phase,
-            carry,
-            e.carry,
             itp_step,
             e.step,
+            ref_step,
+            e.ref_step,
             itp_step_sat,
             e.step_sat,
-            u_dut.u_nco.itp_epoch,
+            itp_freq_lim,
+            e.freq_lim,
+            u_dut.u_nco.itp_epoch_s1,
             e.epoch
         );
     end
@@ -309,6 +378,7 @@ module tb_ous_itp #(
 
   task automatic count_events(int t);
     rec_t r = recs[t];
+    int tag = plan_tag[t];
     if (r.sf[SfActive]) begin
       n_active++;
       n_slots += r.cnt;
@@ -318,11 +388,40 @@ module tb_ous_itp #(
     end
     if (r.sf[SfZerr]) n_zerr++;
     if (t > 0 && recs[t-1].cnt == 7 && r.cnt == 0 && r.sf[SfEnd]) n_seven_then_none++;
-    if (r.clamp_high && r.carry != 0) n_clamp_high++;
-    if (r.clamp_low && r.carry != 0) n_clamp_low++;
-    if (r.carry_in) n_carry_in++;
-    if (r.carry_sat) n_carry_sat++;
-    if (r.carry_drop) n_carry_drop++;
+
+    // The adjustment rule
+    if (r.extra) n_extra[tag]++;
+    if (r.extra && r.cnt == 7) n_seven_extra++;
+    if (r.applied && r.adj_neg && !r.extra) n_kept_neg[tag]++;
+    if (r.applied && r.adj_pos) n_adj_pos[tag]++;
+    if (r.adj_sat && r.adj_pos) n_adj_sat_pos++;
+    if (r.adj_sat && r.adj_neg) n_adj_sat_neg++;
+    if (r.adj_edge && r.adj_pos) n_edge_pos++;
+    if (r.adj_edge && r.adj_neg) n_edge_neg++;
+    run_pos = (r.applied && r.adj_edge && r.adj_pos) ? run_pos + 1 : (r.applied ? 0 : run_pos);
+    run_neg = (r.applied && r.adj_edge && r.adj_neg) ? run_neg + 1 : (r.applied ? 0 : run_neg);
+    if (run_pos > run_pos_max) run_pos_max = run_pos;
+    if (run_neg > run_neg_max) run_neg_max = run_neg;
+
+    // Hand-off
+    if (r.handoff) begin
+      n_handoff++;
+      if (r.wrap == 1) n_wrap_up++;
+      if (r.wrap == -1) n_wrap_down++;
+      if (r.wrap == 0) n_wrap_none++;
+      if (2 * plan_outcome[t].jump >= plan_outcome[t].step - 1) n_jump_max++;
+      if (2 * plan_outcome[t].jump <= -(plan_outcome[t].step - 1)) n_jump_min++;
+    end
+    if (plan_outcome[t].closes && !plan_outcome[t].handoff && r.sf[SfActive]) n_fail_release++;
+
+    // Frequency limit
+    if (r.lim_low) n_lim_low[tag]++;
+    if (r.lim_high) n_lim_high[tag]++;
+    if (r.lim_low && r.sat_low) n_lim_sat_low++;
+    if (r.lim_high && r.sat_high) n_lim_sat_high++;
+    if (r.hold_at_limit) n_hold_at_limit++;
+    if (r.freq_lim && r.ref_step != beats[t].cfg_step) n_lim_off_ref++;
+
     if (r.applied) n_applied++;
     if (r.drop_epoch) n_drop_epoch++;
     if (r.drop_hold) n_drop_hold++;
@@ -336,6 +435,8 @@ module tb_ous_itp #(
   task automatic run_plan();
     loop_t  lr_prev;
     loop_t  lr_now;
+    acq_t   acq_prev;
+    acq_t   acq_now;
     itp_ref model = new();
 
     beats = new[plan_len];
@@ -344,12 +445,15 @@ module tb_ous_itp #(
     make_flags();
     pre_beat = random_beat();
     lr_prev  = '{default: 0};
+    acq_prev = '{default: 0};
 
     // Reset
     @(negedge clk);
     rst_n = 1'b0;
     drive_beat(pre_beat);
     tl_loop_valid = 1'b0;
+    acq_handoff = 1'b0;
+    acq_release = 1'b0;
     repeat (3) @(negedge clk);
 
     for (int c = 0; c < plan_len; c++) begin
@@ -363,6 +467,7 @@ module tb_ous_itp #(
         #0.5 rst_n = 1'b0;
         model.reset();
         lr_prev = '{default: 0};
+        acq_prev = '{default: 0};
         n_reset++;
         repeat (2) @(negedge clk);
         if (itp_slot_cnt != '0 || itp_sf != '0 || longint'(itp_step) != StepReset || u_dut.u_nco.itp_phase != '0) begin
@@ -405,12 +510,22 @@ module tb_ous_itp #(
       tl_loop_dstep = 16'(lr_now.dstep);
       tl_loop_epoch = 4'(lr_now.epoch);
 
+      // Acquisition outcome of beat c+1, one cycle ahead of it
+      acq_now = (c + 1 < plan_len) ? plan_outcome[c+1] : '{default: 0};
+      acq_handoff = acq_now.handoff;
+      acq_release = acq_now.closes;
+      acq_jump = 26'(acq_now.jump);
+      acq_step = 24'(plan_estimate[c]);
+      if (acq_now.handoff && plan_estimate[c] != acq_now.step)
+        $fatal(1, "plan changes the estimate on hand-off beat %0d", c + 1);
+
       // The zone step must be steady from the cycle prior a start beat
       if (beats[c].sf[SfStart] && c > 0 && beats[c].cfg_step != beats[c-1].cfg_step)
         $fatal(1, "plan changes the zone step on start beat %0d", c);
 
-      recs[c] = model.nco(beats[c], lr_prev);
+      recs[c] = model.nco(beats[c], lr_prev, acq_prev);
       lr_prev = lr_now;
+      acq_prev = acq_now;
     end
   endtask
 
@@ -423,11 +538,33 @@ module tb_ous_itp #(
     n_seven_then_none = 0;
     n_exact_wrap = 0;
     n_exact_end = 0;
-    n_clamp_high = 0;
-    n_clamp_low = 0;
-    n_carry_in = 0;
-    n_carry_sat = 0;
-    n_carry_drop = 0;
+    for (int i = 0; i < Tags; i++) begin
+      n_extra[i] = 0;
+      n_kept_neg[i] = 0;
+      n_adj_pos[i] = 0;
+      n_lim_low[i] = 0;
+      n_lim_high[i] = 0;
+    end
+    n_seven_extra = 0;
+    n_adj_sat_pos = 0;
+    n_adj_sat_neg = 0;
+    n_edge_pos = 0;
+    n_edge_neg = 0;
+    run_pos = 0;
+    run_neg = 0;
+    run_pos_max = 0;
+    run_neg_max = 0;
+    n_handoff = 0;
+    n_wrap_up = 0;
+    n_wrap_down = 0;
+    n_wrap_none = 0;
+    n_jump_max = 0;
+    n_jump_min = 0;
+    n_fail_release = 0;
+    n_lim_sat_low = 0;
+    n_lim_sat_high = 0;
+    n_hold_at_limit = 0;
+    n_lim_off_ref = 0;
     n_applied = 0;
     n_drop_epoch = 0;
     n_drop_hold = 0;
@@ -464,31 +601,144 @@ module tb_ous_itp #(
     require(n_active >= 100, "active beats");
   endtask
 
-  // Large positive and negative adjustments, clamped and carried
-  task automatic test_adj_clamp();
-    plan_init(700);
-    add_sector(10, 300, 5 * One / 2, 0, 1);
-    add_sector(330, 350, 3 * One / 2, 20, 1);
+  // The adjustment rule at every step of interest: adjustments of both
+  // signs up to the eighth-sample limit and past it, and runs of them at the
+  // limit. A negative V adds an instant, seven slots at the smallest step.
+  task automatic test_adj_rule();
+    longint steps[7] = '{8 * One / 7, 8 * One / 6, 8 * One / 5, 2 * One, 8 * One / 3, StepMin,
+                         StepMax};
+    int len = 520;
+    plan_init(20 + 7 * (len + 10));
+    for (int s = 0; s < 7; s++) add_sector(10 + s * (len + 10), len, steps[s], 0, 1, 0, 0, s + 1);
     for (int c = 0; c < plan_len; c++) begin
       case ($urandom_range(
           9
       ))
-        0: plan_adj[c] = (longint'(1) <<< 25) - 1;
-        1: plan_adj[c] = -(longint'(1) <<< 25);
-        2: plan_adj[c] = signed_range(-(longint'(1) <<< 24), longint'(1) <<< 24);
-        default: plan_adj[c] = 0;
+        0: plan_adj[c] = AdjLimit - 1;
+        1: plan_adj[c] = -AdjLimit;
+        2: plan_adj[c] = signed_range(-(longint'(1) <<< 25), (longint'(1) <<< 25) - 1);
+        3: plan_adj[c] = 0;
+        default: plan_adj[c] = signed_range(-AdjLimit, AdjLimit - 1);
       endcase
     end
-    // A run of full positive and then negative adjustments saturates the carry
-    for (int c = 100; c < 108; c++) plan_adj[c] = (longint'(1) <<< 25) - 1;
-    for (int c = 140; c < 148; c++) plan_adj[c] = -(longint'(1) <<< 25);
+    // In every sector runs at the limit both ways, and a long stretch that
+    // pulls the instants earlier, so that V turns negative again and again
+    for (int s = 0; s < 7; s++) begin
+      int first = 10 + s * (len + 10);
+      for (int c = first + 40; c < first + 52; c++) plan_adj[c] = AdjLimit - 1;
+      for (int c = first + 60; c < first + 72; c++) plan_adj[c] = -AdjLimit;
+      for (int c = first + 72; c < first + 80; c++) plan_adj[c] = -(longint'(1) <<< 25);
+      for (int c = first + 100; c < first + 500; c++)
+        if ($urandom_range(7) != 0) plan_adj[c] = signed_range(-AdjLimit, -AdjLimit / 2);
+    end
     run_plan();
-    require(n_clamp_high >= 5, "adjustment clamped high with carry");
-    require(n_clamp_low >= 5, "adjustment clamped low with carry");
-    require(n_carry_in >= 10, "carry applied on later beats");
-    require(n_carry_sat >= 2, "carry saturated");
-    require(n_carry_drop >= 1, "carry dropped at the end of a sector");
-    require(n_applied >= 200, "loop results applied");
+    for (int s = 1; s <= 7; s++) begin
+      require(n_extra[s] >= 5, $sformatf("extra instants at step %0d of the list", s));
+      require(n_kept_neg[s] >= 5, $sformatf("negative adjustments within Q at step %0d", s));
+      require(n_adj_pos[s] >= 20, $sformatf("positive adjustments at step %0d", s));
+    end
+    require(n_seven_extra >= 3, "extra instant as the seventh slot");
+    require(n_adj_sat_pos >= 10 && n_adj_sat_neg >= 10, "adjustments saturated both ways");
+    require(run_pos_max >= 8 && run_neg_max >= 8, "runs of adjustments at the limit");
+  endtask
+
+  // Hand-off jumps over the whole range, so that m takes all three values,
+  // at the steps of interest, with acquisition failures between them
+  task automatic test_handoff();
+    longint steps[6] = '{8 * One / 7, 8 * One / 6, 8 * One / 5, 2 * One, 8 * One / 3, StepMax};
+    int sectors = 90;
+    int len = 70;
+    plan_init(20 + sectors * (len + 6));
+    for (int s = 0; s < sectors; s++) begin
+      int first = 10 + s * (len + 6);
+      longint zone = steps[s % 6];
+      longint clamped = clamp(zone, StepMin, StepMax);
+      longint estimate = clamp(clamped + signed_range(-clamped / 128, clamped / 128), StepMin,
+                               StepMax);
+      int at = first + 8 + int'($urandom_range(20));
+      longint jump;
+      add_sector(first, len, zone, 0, 0);
+      case ($urandom_range(
+          9
+      ))
+        0: jump = estimate / 2;
+        1: jump = -(estimate / 2);
+        2: jump = jump_of(-32768, estimate);
+        3: jump = jump_of(32767, estimate);
+        default: jump = jump_of(signed_range(-32768, 32767), estimate);
+      endcase
+      if (s % 10 == 9) add_failure(at);
+      else add_handoff(at, jump, estimate);
+      for (int c = at + 1; c < first + len; c++) begin
+        plan_adj[c]   = signed_range(-AdjLimit / 2, AdjLimit / 2);
+        plan_dstep[c] = signed_range(-300, 300);
+      end
+    end
+    run_plan();
+    require(n_handoff >= 70, "hand-off beats");
+    require(n_wrap_up >= 5, "hand-off with m = +1");
+    require(n_wrap_down >= 5, "hand-off with m = -1");
+    require(n_wrap_none >= 5, "hand-off with m = 0");
+    require(n_jump_max >= 3 && n_jump_min >= 3, "jumps at both ends of the range");
+    require(n_fail_release >= 5, "acquisition failures");
+    require(n_applied >= 1000, "loop results applied after the hand-off");
+  endtask
+
+  // Frequency limit both ways, also where it meets the legal range, under
+  // hold, across a change of increment size as at a gear shift, and around
+  // a step that came from a hand-off
+  task automatic test_freq_lim();
+    plan_init(3000);
+    // Tag 1: limit of 3000 around 2.0, driven into both bounds
+    add_sector(10, 400, 2 * One, 0, 1, 0, {15'd0, 1'b1, 16'd3000}, 1);
+    for (int c = 10; c < 110; c++) plan_dstep[c] = signed_range(50, 400);
+    for (int c = 110; c < 300; c++) plan_dstep[c] = -signed_range(50, 400);
+    for (int c = 300; c < 400; c++) plan_dstep[c] = signed_range(-200, 600);
+    add_hold(150, 20);
+    add_hold(330, 15);
+    // Tag 2: gear shift at beat 560, large increments before and small after
+    add_sector(420, 400, 5 * One / 2, 0, 1, 0, {15'd0, 1'b1, 16'd12000}, 2);
+    for (int c = 420; c < 560; c++) plan_dstep[c] = signed_range(-1500, 3000);
+    for (int c = 560; c < 820; c++) plan_dstep[c] = (c < 700) ? -signed_range(200, 600) :
+        signed_range(200, 600);
+    for (int c = 560; c < 820; c++) plan_tag[c] = 3;
+    add_hold(640, 25);
+    // Tag 4: near the smallest step, with S_0 - L below it
+    add_sector(840, 300, StepMin + 1000, 0, 1, 0, {15'd0, 1'b1, 16'd3000}, 4);
+    for (int c = 840; c < 1000; c++) plan_dstep[c] = -signed_range(500, 3000);
+    for (int c = 1000; c < 1140; c++) plan_dstep[c] = signed_range(500, 3000);
+    // Tag 5: near the largest step, with S_0 + L above it
+    add_sector(1160, 300, StepMax - 2000, 0, 1, 0, {15'd0, 1'b1, 16'd3000}, 5);
+    for (int c = 1160; c < 1300; c++) plan_dstep[c] = signed_range(500, 3000);
+    for (int c = 1300; c < 1460; c++) plan_dstep[c] = -signed_range(500, 3000);
+    // Tag 6: the limit disabled, same excursions, and a zero limit
+    add_sector(1480, 300, 2 * One, 0, 1, 0, {15'd0, 1'b0, 16'd100}, 6);
+    for (int c = 1480; c < 1630; c++) plan_dstep[c] = signed_range(0, 800);
+    for (int c = 1630; c < 1780; c++) plan_dstep[c] = -signed_range(0, 800);
+    add_sector(1800, 150, 3 * One, 0, 1, 0, {15'd0, 1'b1, 16'd0}, 7);
+    for (int c = 1800; c < 1950; c++) plan_dstep[c] = signed_range(-800, 800);
+    // Tag 8: around the estimate of a hand-off rather than the zone step
+    for (int s = 0; s < 4; s++) begin
+      int first = 1970 + s * 250;
+      longint zone = (18 + 4 * s) * One / 10;
+      longint estimate = zone + ((s % 2 == 0) ? zone / 200 : -zone / 200);
+      add_sector(first, 240, zone, 0, 0, 0, {15'd0, 1'b1, 16'd5000}, 8);
+      add_handoff(first + 12, jump_of(signed_range(-32768, 32767), estimate), estimate);
+      for (int c = first + 13; c < first + 240; c++)
+        plan_dstep[c] = (c < first + 120) ? signed_range(0, 500) : -signed_range(0, 500);
+      add_hold(first + 150, 10);
+    end
+    for (int c = 0; c < plan_len; c++) plan_adj[c] = signed_range(-AdjLimit / 4, AdjLimit / 4);
+    run_plan();
+    require(n_lim_low[1] >= 10 && n_lim_high[1] >= 10, "limit reached both ways");
+    require(n_hold_at_limit >= 10, "hold while the step sits at the limit");
+    require(n_lim_low[3] >= 5 && n_lim_high[3] >= 5, "limit reached after the gear shift");
+    require(n_lim_sat_low >= 3, "limit and minimum step in one update");
+    require(n_lim_sat_high >= 3, "limit and maximum step in one update");
+    require(n_sat_low >= 3 && n_sat_high >= 3, "legal range reached with the limit enabled");
+    require(n_lim_low[6] == 0 && n_lim_high[6] == 0, "no limit when disabled");
+    require(n_lim_low[7] + n_lim_high[7] >= 20, "zero limit holding the step");
+    require(n_lim_off_ref >= 10, "limit around the hand-off estimate");
   endtask
 
   // Step driven into both limits, and zone steps at and past the limits
@@ -623,6 +873,9 @@ module tb_ous_itp #(
           4, 300
       ));
       longint step;
+      bit bypass;
+      bit zone_err;
+      bit [31:0] limit;
       case ($urandom_range(
           9
       ))
@@ -631,10 +884,20 @@ module tb_ous_itp #(
         2: step = longint'($urandom_range(24'hFFFFFF));
         default: step = signed_range(StepMin, StepMax);
       endcase
-      add_sector(c, sector_len, step, int'($urandom_range(60)), $urandom_range(4) != 0,
-                 $urandom_range(9) == 0);
+      bypass = $urandom_range(4) != 0;
+      limit = {15'd0, 1'($urandom_range(2) == 0), 16'($urandom_range(65535) >> $urandom_range(12))};
+      zone_err = $urandom_range(9) == 0;
+      add_sector(c, sector_len, step, int'($urandom_range(60)), bypass, zone_err, limit);
       if ($urandom_range(2) == 0)
         add_hold(c + int'($urandom_range(sector_len)), int'($urandom_range(1, 20)));
+      if (!bypass && !zone_err && sector_len >= 12 && $urandom_range(9) != 0) begin
+        int at = c + 8 + int'($urandom_range(sector_len - 10));
+        longint clamped = clamp(step, StepMin, StepMax);
+        longint estimate = clamp(clamped + signed_range(-clamped / 128, clamped / 128), StepMin,
+                                 StepMax);
+        if ($urandom_range(4) == 0) add_failure(at);
+        else add_handoff(at, jump_of(signed_range(-32768, 32767), estimate), estimate);
+      end
       c += sector_len + int'($urandom_range(1, 30));
     end
     for (int b = 0; b < len; b++) begin
@@ -653,13 +916,16 @@ module tb_ous_itp #(
     require(n_active >= len / 3, "active beats");
     require(n_applied >= len / 10, "loop results applied");
     require(n_zerr >= 1, "zone-error sectors");
+    require(n_handoff >= 5, "hand-offs");
   endtask
 
   task automatic run_test(string name);
     clear_counts();
     case (name)
       "boundary": test_boundary();
-      "adj_clamp": test_adj_clamp();
+      "adj_rule": test_adj_rule();
+      "handoff": test_handoff();
+      "freq_lim": test_freq_lim();
       "step_sat": test_step_sat();
       "seven": test_seven();
       "hold_track": test_hold_track();
@@ -691,7 +957,9 @@ module tb_ous_itp #(
     string
     all_tests[$] = '{
         "boundary",
-        "adj_clamp",
+        "adj_rule",
+        "handoff",
+        "freq_lim",
         "step_sat",
         "seven",
         "hold_track",
