@@ -93,3 +93,12 @@ coverage: test-top-vlt
 .PHONY: mutant-prove
 mutant-prove:
 	@python3 scripts/mutants.py prove $(ID) $(if $(VALID),--valid $(VALID))
+
+# RAM wrappers on the platform macros' simulation models
+include dv/macro/macro.mk
+
+CI_TARGETS += test-top-macro test-top-macro-2r
+test: test-top-macro test-top-macro-2r
+
+# Gate-level simulation of the synthesized ous_1r, outside CI
+include dv/gate/gate.mk
