@@ -69,6 +69,8 @@ module ous_core #(
   wire [                    OUS_STEP_W-1:0] itp_step;
   wire                                      itp_step_sat;
   wire                                      itp_freq_lim;
+  wire [                               1:0] itp_wrap;
+  wire                                      itp_wrap_valid;
   wire                                      sm_found;
   wire [                    OUS_BIDX_W-1:0] sm_stamp_bidx;
   wire [                   OUS_STAMP_W-1:0] sm_stamp_time;
@@ -118,6 +120,8 @@ module ous_core #(
       .itp_step         (itp_step),
       .itp_step_sat     (itp_step_sat),
       .itp_freq_lim     (itp_freq_lim),
+      .itp_wrap         (itp_wrap),
+      .itp_wrap_valid   (itp_wrap_valid),
       .sm_found         (sm_found),
       .sm_stamp_bidx    (sm_stamp_bidx),
       .sm_stamp_time    (sm_stamp_time),
@@ -355,7 +359,9 @@ module ous_core #(
       .itp_start_phase(itp_start_phase),
       .itp_step       (itp_step),
       .itp_step_sat   (itp_step_sat),
-      .itp_freq_lim   (itp_freq_lim)
+      .itp_freq_lim   (itp_freq_lim),
+      .itp_wrap       (itp_wrap),
+      .itp_wrap_valid (itp_wrap_valid)
   );
 
   // Joint stream: the joint equalizer with two readers, reader 0 with one

@@ -44,6 +44,8 @@ module ous_ctl_regs #(
     input  wire [23:0] itp_step,
     input  wire        itp_step_sat,
     input  wire        itp_freq_lim,
+    input  wire [ 1:0] itp_wrap,
+    input  wire        itp_wrap_valid,
     input  wire        sm_found,
     input  wire [15:0] sm_stamp_bidx,
     input  wire [21:0] sm_stamp_time,
@@ -82,6 +84,8 @@ module ous_ctl_regs #(
   localparam [31:0] MASK_SYNC_CTRL = 32'h0000_3F01;
   localparam [31:0] MASK_TA_CTRL = 32'h00FF_03FF;
   localparam [31:0] MASK_DROPOUT_CTRL = 32'h00FF_3FFF;
+  localparam [31:0] WRAP_ONES = (1 << OUS_AS_WRAP_W) - 1;
+  localparam [31:0] WRAP_MASK = WRAP_ONES << OUS_AS_WRAP_LSB;
 
   reg [OUS_ST_W-1:0] ctl_status;
   reg [OUS_ST_W-1:0] ctl_irq_en;
@@ -155,7 +159,10 @@ module ous_ctl_regs #(
   wire [SI_W-1:0] ctl_sector_info_next = pck_close_valid ? pck_close_info[SI_W-1:0] :
       ctl_sector_info;
   wire [15:0] ctl_sector_count_next = ctl_sector_count + {15'h0, pck_tlast_written};
-  wire [31:0] ctl_acq_step_next = acq_rb_valid ? acq_rb_step : ctl_acq_step;
+  // The hand-off's m comes from the NCO one cycle after the other fields
+  wire [31:0] ctl_wrap_field = {{(32 - OUS_AS_WRAP_W) {1'b0}}, itp_wrap} << OUS_AS_WRAP_LSB;
+  wire [31:0] ctl_acq_step_next = acq_rb_valid ? (acq_rb_step & ~WRAP_MASK) :
+      itp_wrap_valid ? ((ctl_acq_step & ~WRAP_MASK) | ctl_wrap_field) : ctl_acq_step;
   wire [31:0] ctl_acq_phase_next = acq_rb_valid ? acq_rb_phase : ctl_acq_phase;
   wire [31:0] ctl_acq_mag_next = acq_rb_valid ? acq_rb_mag : ctl_acq_mag;
 

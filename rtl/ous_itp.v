@@ -39,7 +39,9 @@ module ous_itp #(
     itp_start_phase,
     itp_step,
     itp_step_sat,
-    itp_freq_lim
+    itp_freq_lim,
+    itp_wrap,
+    itp_wrap_valid
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -97,6 +99,8 @@ module ous_itp #(
   output wire [OUS_STEP_W-1:0] itp_step;
   output wire itp_step_sat;
   output wire itp_freq_lim;
+  output wire [1:0] itp_wrap;
+  output wire itp_wrap_valid;
 
   genvar reader;
 
@@ -133,6 +137,8 @@ module ous_itp #(
       .itp_epoch_s1   (itp_epoch_s1),
       .itp_release_s1 (itp_release_s1),
       .itp_wrap_s1    (itp_wrap_s1),
+      .itp_wrap       (itp_wrap),
+      .itp_wrap_valid (itp_wrap_valid),
       .itp_start_phase(itp_start_phase),
       .itp_step       (itp_step),
       .itp_step_sat   (itp_step_sat),

@@ -29,6 +29,8 @@ module ous_nco (
     itp_epoch_s1,
     itp_release_s1,
     itp_wrap_s1,
+    itp_wrap,
+    itp_wrap_valid,
     itp_start_phase,
     itp_step,
     itp_step_sat,
@@ -58,8 +60,9 @@ module ous_nco (
   localparam integer SAT_EXT_W = SUM_W - OUS_ADJ_SAT_W;
 
   localparam [SUM_W-1:0] BEAT_LEN = 1 << OUS_PHASE_W;
-  localparam [31:0] LAST_LANE_FULL = OUS_LANES - 1;
-  localparam [OUS_LANE_W-1:0] LAST_LANE = LAST_LANE_FULL[OUS_LANE_W-1:0];
+  localparam [SUM_W-1:0] SAMPLE = 1 << OUS_FRAC_W;
+  localparam [31:0] LANE_6_FULL = OUS_LANES - 2;
+  localparam [OUS_LANE_W-1:0] LANE_6 = LANE_6_FULL[OUS_LANE_W-1:0];
   localparam [31:0] ADJ_SAT_MAX_FULL = (1 << (OUS_ADJ_SAT_W - 1)) - 1;
   localparam [31:0] ADJ_SAT_MIN_FULL = -(1 << (OUS_ADJ_SAT_W - 1));
   localparam [OUS_ADJ_W-1:0] ADJ_SAT_MAX = ADJ_SAT_MAX_FULL[OUS_ADJ_W-1:0];
@@ -109,6 +112,8 @@ module ous_nco (
   output reg [OUS_EPOCH_W-1:0] itp_epoch_s1;
   output reg itp_release_s1;
   output reg [1:0] itp_wrap_s1;
+  output wire [1:0] itp_wrap;
+  output wire itp_wrap_valid;
   output reg [OUS_PHASE_W-1:0] itp_start_phase;
   output reg [OUS_STEP_W-1:0] itp_step;
   output reg itp_step_sat;
@@ -206,10 +211,14 @@ module ous_nco (
   reg [MULT_W-1:0] itp_zone_step_x7;
   reg itp_zone_sat;
 
-  // Loop result or jump, registered on arrival
+  // Loop result or jump, registered on arrival. On a hand-off the copies
+  // give V + S_a, V - S_a, V + S_a - 8 and V + 1, the last two for their
+  // signs only.
   reg [SUM_W-1:0] itp_adj_base;
   reg [SUM_W-1:0] itp_adj_up;
   reg [SUM_W-1:0] itp_adj_down;
+  reg [SUM_W-1:0] itp_adj_late;
+  reg [SUM_W-1:0] itp_adj_fit;
   reg [OUS_DSTEP_W-1:0] itp_loop_dstep;
   reg [DSTEP_X_W-1:0] itp_loop_dstep_x3;
   reg [DSTEP_X_W-1:0] itp_loop_dstep_x5;
@@ -308,6 +317,8 @@ module ous_nco (
       itp_adj_base <= -BEAT_LEN;
       itp_adj_up <= -BEAT_LEN;
       itp_adj_down <= -BEAT_LEN;
+      itp_adj_late <= -BEAT_LEN;
+      itp_adj_fit <= -BEAT_LEN;
       itp_loop_dstep <= {OUS_DSTEP_W{1'b0}};
       itp_loop_dstep_x3 <= {DSTEP_X_W{1'b0}};
       itp_loop_dstep_x5 <= {DSTEP_X_W{1'b0}};
@@ -321,6 +332,8 @@ module ous_nco (
       itp_adj_base <= itp_adj_pick - BEAT_LEN;
       itp_adj_up <= itp_jump_wide + itp_acq_step_wide - BEAT_LEN;
       itp_adj_down <= itp_jump_wide - itp_acq_step_wide - BEAT_LEN;
+      itp_adj_late <= itp_jump_wide + itp_acq_step_wide - (BEAT_LEN << 1);
+      itp_adj_fit <= itp_jump_wide - BEAT_LEN + SAMPLE;
       itp_loop_dstep <= tl_loop_dstep;
       itp_loop_dstep_x3 <= DSTEP_TIMES_3 * itp_dstep_ext;
       itp_loop_dstep_x5 <= DSTEP_TIMES_5 * itp_dstep_ext;
@@ -407,13 +420,15 @@ module ous_nco (
   assign itp_last_z[7] = itp_inside_z[6];
 
   // Candidates for every count j: V_j = c_j - 8 + A, and on the hand-off
-  // V_j + S_a and V_j - S_a
+  // V_j + S_a and V_j - S_a, with the signs of V_j, V_j + S_a - 8 and
+  // V_j + 1
   wire [SUM_W-1:0] itp_phase_wide = {{(SUM_W - OUS_PHASE_W) {1'b0}}, itp_phase};
   wire [SUM_W-1:0] itp_vsum[1:7];
   wire [SUM_W-1:0] itp_vsum_up[1:7];
   wire [SUM_W-1:0] itp_vsum_down[1:7];
   wire [7:1] itp_v_neg;
-  wire [7:1] itp_v_down_neg;
+  wire [7:1] itp_v_early;
+  wire [6:1] itp_v_far;
 
   generate
     for (k = 1; k < 8; k = k + 1) begin : g_cand
@@ -421,58 +436,90 @@ module ous_nco (
       wire [2*SUM_W-1:0] saved = csa(itp_phase_wide, mult, itp_adj_base);
       wire [2*SUM_W-1:0] saved_up = csa(itp_phase_wide, mult, itp_adj_up);
       wire [2*SUM_W-1:0] saved_down = csa(itp_phase_wide, mult, itp_adj_down);
+      wire [2*SUM_W-1:0] saved_late = csa(itp_phase_wide, mult, itp_adj_late);
 
       assign itp_vsum[k] = add_split(saved[SUM_W-1:0], saved[2*SUM_W-1:SUM_W]);
       assign itp_vsum_up[k] = add_split(saved_up[SUM_W-1:0], saved_up[2*SUM_W-1:SUM_W]);
       assign itp_vsum_down[k] = add_split(saved_down[SUM_W-1:0], saved_down[2*SUM_W-1:SUM_W]);
       assign itp_v_neg[k] = sign_of(saved);
-      assign itp_v_down_neg[k] = sign_of(saved_down);
+      assign itp_v_early[k] = sign_of(saved_late);
+
+      if (k < 7) begin : g_far
+        wire [2*SUM_W-1:0] saved_fit = csa(itp_phase_wide, mult, itp_adj_fit);
+
+        assign itp_v_far[k] = sign_of(saved_fit);
+      end
     end
   endgenerate
+
+  // The moved instant of a hand-off with V < 0 lies at 8 + V, in lane 6 or
+  // 7. It gets a slot if it is later than the lane of the last regular
+  // instant, which for that lane at 6 means V >= -1, and the beat has room.
+  wire [7:1] itp_lane_free;
+
+  generate
+    for (k = 1; k < 7; k = k + 1) begin : g_lane_free
+      wire [OUS_LANE_W-1:0] lane = itp_inst_s[k-1][OUS_PHASE_W-1:OUS_FRAC_W];
+
+      assign itp_lane_free[k] = (lane < LANE_6) | ((lane == LANE_6) & ~itp_v_far[k]);
+    end
+  endgenerate
+
+  assign itp_lane_free[7] = 1'b0;
 
   // Outcome of the beat. A start beat, a beat that is not active and a
   // held beat have A = 0, so their next phase is c_(n_0) - 8, which is the
   // low part of the instant. On a tracking beat a negative V_(n_0) adds the
   // instant c_(n_0) + A, always in lane 7, and takes V_(n_0 + 1) = V + T.
+  // The hand-off takes V, V - S_a (m = -1) or V + S_a, the last with the
+  // moved instant as one more slot or with m = +1.
   wire itp_plain = itp_steer & ~lad_hold & ~itp_handoff;
   wire itp_idle = ~itp_steer | lad_hold;
   wire [7:1] itp_pick_zone = itp_last_z & {7{itp_start}};
   wire [7:1] itp_pick_idle = itp_last_s & {7{itp_idle & ~itp_start}};
-  wire [7:1] itp_extra = itp_last_s & itp_v_neg & {1'b0, {6{itp_plain}}};
-  wire [7:1] itp_pick_v = itp_last_s & ~itp_extra & {7{itp_plain}};
-  wire [7:1] itp_jump_up = itp_last_s & itp_v_neg & {7{itp_handoff}};
-  wire [7:1] itp_jump_down = itp_last_s & ~itp_v_neg & ~itp_v_down_neg & {7{itp_handoff}};
-  wire [7:1] itp_jump_keep = itp_last_s & ~itp_v_neg & itp_v_down_neg & {7{itp_handoff}};
+  wire [7:1] itp_loop_extra = itp_last_s & itp_v_neg & {1'b0, {6{itp_plain}}};
+  wire [7:1] itp_pick_v = itp_last_s & ~itp_loop_extra & {7{itp_plain}};
+  wire [7:1] itp_jump_last = itp_last_s & {7{itp_handoff}};
+  wire [7:1] itp_jump_keep = itp_jump_last & ~itp_v_neg & itp_v_early;
+  wire [7:1] itp_jump_down = itp_jump_last & ~itp_v_neg & ~itp_v_early;
+  wire [7:1] itp_jump_extra = itp_jump_last & itp_v_neg & itp_lane_free;
+  wire [7:1] itp_jump_up = itp_jump_last & itp_v_neg & ~itp_lane_free;
+  wire [7:1] itp_extra = itp_loop_extra | itp_jump_extra;
 
   reg [OUS_PHASE_W-1:0] itp_phase_next;
   reg [OUS_CNT_W-1:0] itp_count;
+  reg [OUS_LANE_W-1:0] itp_extra_lane;
   reg [OUS_MU_W-1:0] itp_extra_mu;
 
   always @(*) begin
     itp_phase_next = {OUS_PHASE_W{1'b0}};
     itp_count = {OUS_CNT_W{1'b0}};
+    itp_extra_lane = {OUS_LANE_W{1'b0}};
     itp_extra_mu = {OUS_MU_W{1'b0}};
     for (j = 1; j < 8; j = j + 1) begin
       itp_phase_next = itp_phase_next |
           ({OUS_PHASE_W{itp_pick_zone[j]}} & itp_inst_z[j][OUS_PHASE_W-1:0]) |
           ({OUS_PHASE_W{itp_pick_idle[j]}} & itp_inst_s[j][OUS_PHASE_W-1:0]) |
           ({OUS_PHASE_W{itp_pick_v[j] | itp_jump_keep[j]}} & itp_vsum[j][OUS_PHASE_W-1:0]) |
-          ({OUS_PHASE_W{itp_jump_up[j]}} & itp_vsum_up[j][OUS_PHASE_W-1:0]) |
+          ({OUS_PHASE_W{itp_jump_up[j] | itp_jump_extra[j]}} & itp_vsum_up[j][OUS_PHASE_W-1:0]) |
           ({OUS_PHASE_W{itp_jump_down[j]}} & itp_vsum_down[j][OUS_PHASE_W-1:0]);
       if (j < 7) begin
         itp_phase_next = itp_phase_next |
-            ({OUS_PHASE_W{itp_extra[j]}} & itp_vsum[j+1][OUS_PHASE_W-1:0]);
+            ({OUS_PHASE_W{itp_loop_extra[j]}} & itp_vsum[j+1][OUS_PHASE_W-1:0]);
         if (itp_extra[j]) itp_count = itp_count | (j[OUS_CNT_W-1:0] + 1'b1);
       end
       if ((itp_start ? itp_last_z[j] : itp_last_s[j]) && !itp_extra[j]) begin
         itp_count = itp_count | j[OUS_CNT_W-1:0];
       end
+      itp_extra_lane = itp_extra_lane |
+          ({OUS_LANE_W{itp_extra[j]}} & itp_vsum[j][OUS_PHASE_W-1:OUS_FRAC_W]);
       itp_extra_mu = itp_extra_mu | ({OUS_MU_W{itp_extra[j]}} & itp_vsum[j][OUS_FRAC_W-1:MU_LSB]);
     end
   end
 
-  // m of the hand-off, for the baud index
-  wire [1:0] itp_wrap = (|itp_jump_up) ? 2'b01 : (|itp_jump_down) ? 2'b11 : 2'b00;
+  // m of the hand-off, for the baud index and for ACQ_STEP in this cycle
+  assign itp_wrap = (|itp_jump_up) ? 2'b01 : (|itp_jump_down) ? 2'b11 : 2'b00;
+  assign itp_wrap_valid = itp_handoff;
 
   // Adjustment in use, as the checker sees it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -657,7 +704,7 @@ module ous_nco (
 
       assign itp_lane_next[k*OUS_LANE_W+:OUS_LANE_W] =
           ({OUS_LANE_W{itp_inside[k]}} & itp_inst[k][OUS_PHASE_W-1:OUS_FRAC_W]) |
-          ({OUS_LANE_W{extra}} & LAST_LANE);
+          ({OUS_LANE_W{extra}} & itp_extra_lane);
       assign itp_mu_next[k*OUS_MU_W+:OUS_MU_W] =
           ({OUS_MU_W{itp_inside[k]}} & itp_inst[k][OUS_FRAC_W-1:MU_LSB]) |
           ({OUS_MU_W{extra}} & itp_extra_mu);

@@ -100,6 +100,8 @@ localparam integer OUS_AS_HANDOFF = 25;
 localparam integer OUS_AS_FAIL_DEADLINE = 26;
 localparam integer OUS_AS_FAIL_MAG = 27;
 localparam integer OUS_AS_FAIL_END = 28;
+localparam integer OUS_AS_WRAP_LSB = 29;
+localparam integer OUS_AS_WRAP_W = 2;
 localparam integer OUS_AM_BLOCKS_LSB = 16;
 localparam integer OUS_AM_PAIRS_LSB = 23;
 
