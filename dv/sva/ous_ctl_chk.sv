@@ -31,7 +31,11 @@ module ous_ctl_chk (
     ctl_lock,
     ctl_status,
     ctl_irq_en,
-    itp_freq_lim
+    itp_freq_lim,
+    itp_wrap,
+    itp_wrap_valid,
+    acq_rb_valid,
+    ctl_acq_step
 );
 
   // The shared includes hold every width of the block, and one integer is
@@ -79,6 +83,10 @@ module ous_ctl_chk (
   input logic [OUS_ST_W-1:0] ctl_status;
   input logic [OUS_ST_W-1:0] ctl_irq_en;
   input logic itp_freq_lim;
+  input logic [1:0] itp_wrap;
+  input logic itp_wrap_valid;
+  input logic acq_rb_valid;
+  input logic [31:0] ctl_acq_step;
 
   localparam logic [WORD_AW:0] COPY_WORDS = OUS_ZONE_WORDS[WORD_AW:0];
   localparam integer BUS_W = OUS_APB_AW + 1 + 32 + 4;
@@ -277,6 +285,18 @@ module ous_ctl_chk (
   assert property (@(posedge clk) disable iff (live !== 1'b1)
       itp_freq_lim |=> ctl_status[OUS_ST_FREQ_LIM]);
 
+  // The hand-off's m lands in ACQ_STEP a cycle after the other fields,
+  // which leave it 0
+  a_acq_wrap :
+  assert property (@(posedge clk) disable iff (live !== 1'b1)
+      itp_wrap_valid && !acq_rb_valid |=> ctl_acq_step[OUS_AS_WRAP_LSB+:OUS_AS_WRAP_W] == $past(
+      itp_wrap
+  ));
+
+  a_acq_wrap_clear :
+  assert property (@(posedge clk) disable iff (live !== 1'b1)
+      acq_rb_valid |=> ctl_acq_step[OUS_AS_WRAP_LSB+:OUS_AS_WRAP_W] == '0);
+
   c_freq_lim :
   cover property (@(posedge clk) disable iff (live !== 1'b1) itp_freq_lim);
   c_copy_done :
@@ -324,5 +344,9 @@ bind ous_ctl ous_ctl_chk u_ctl_chk (
     .ctl_lock         (u_seq.ctl_lock),
     .ctl_status       (u_regs.ctl_status),
     .ctl_irq_en       (u_regs.ctl_irq_en),
-    .itp_freq_lim     (itp_freq_lim)
+    .itp_freq_lim     (itp_freq_lim),
+    .itp_wrap         (itp_wrap),
+    .itp_wrap_valid   (itp_wrap_valid),
+    .acq_rb_valid     (acq_rb_valid),
+    .ctl_acq_step     (u_regs.ctl_acq_step)
 );

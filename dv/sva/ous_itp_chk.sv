@@ -28,6 +28,8 @@ module ous_itp_chk #(
     itp_step,
     itp_step_sat,
     itp_freq_lim,
+    itp_wrap,
+    itp_wrap_valid,
     itp_slot_cnt,
     itp_slot_data,
     itp_slot_lane,
@@ -78,6 +80,8 @@ module ous_itp_chk #(
   input logic [OUS_STEP_W-1:0] itp_step;
   input logic itp_step_sat;
   input logic itp_freq_lim;
+  input logic [1:0] itp_wrap;
+  input logic itp_wrap_valid;
   input logic [OUS_CNT_W-1:0] itp_slot_cnt;
   input logic [READERS*SLOT_BUS_W-1:0] itp_slot_data;
   input logic [OUS_SLOTS*OUS_LANE_W-1:0] itp_slot_lane;
@@ -128,6 +132,7 @@ module ous_itp_chk #(
   longint q_value;
   longint v_value;
   longint next_value;
+  int wrap_value;
 
   assign start = lad_sf[OUS_SF_START] && !lad_sf[OUS_SF_ZERR];
   assign steer = lad_sf[OUS_SF_ACTIVE] && !start;
@@ -145,8 +150,21 @@ module ous_itp_chk #(
     q_value = phase_value + wraps * step_value - BEAT_LEN;
     v_value = q_value + adj_value;
     count = wraps;
+    wrap_value = 0;
     if (handoff_beat) begin
-      next_value = v_value;
+      // The rows of the hand-off rule, first match wins
+      if (v_value >= 0 && v_value < BEAT_LEN - estimate_value) begin
+        next_value = v_value;
+      end else if (v_value >= BEAT_LEN - estimate_value) begin
+        next_value = v_value - estimate_value;
+        wrap_value = -1;
+      end else begin
+        next_value = v_value + estimate_value;
+        if (wraps < OUS_SLOTS && (BEAT_LEN + v_value) >>> OUS_FRAC_W >
+            (phase_value + (wraps - 1) * step_value) >>> OUS_FRAC_W)
+          count = wraps + 1;
+        else wrap_value = 1;
+      end
     end else if (v_value >= 0) begin
       next_value = v_value;
     end else begin
@@ -208,29 +226,24 @@ module ous_itp_chk #(
 
   // Every adjustment takes full effect within the beat after the one it was
   // meant for: the next phase is V when V >= 0 and V + T otherwise, and
-  // nothing is left over for a later beat
+  // nothing is left over for a later beat. The hand-off takes V, V - S_a or
+  // V + S_a by its own rows.
   a_phase_rule :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      !handoff_beat |=> longint'(nco_phase) == $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) 1'b1 |=> longint'(nco_phase) == $past(
       next_value
   ));
 
-  // The hand-off takes V modulo S_a into [0, S_a), by at most one step
+  // After the hand-off the next beat still holds two instants of S_a
   a_handoff_range :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      handoff_beat |=> longint'(nco_phase) < $past(
+      handoff_beat |=> longint'(nco_phase) + $past(
       estimate_value
-  ));
+  ) < BEAT_LEN);
 
-  a_handoff_modulo :
+  // m of the hand-off for ACQ_STEP, only on the hand-off beat
+  a_wrap :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      handoff_beat |=> longint'(nco_phase) inside {$past(
-      v_value
-  ), $past(
-      v_value + estimate_value
-  ), $past(
-      v_value - estimate_value
-  )});
+      itp_wrap_valid == handoff_beat && (!handoff_beat || int'($signed(itp_wrap)) == wrap_value));
 
   // The adjustment: none on an idle, start or held beat, the jump on the
   // hand-off, and otherwise the loop result saturated to an eighth sample
@@ -370,11 +383,14 @@ module ous_itp_chk #(
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) count > wraps);
   c_extra_seventh :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) count > wraps && count == OUS_SLOTS);
+  c_handoff_extra :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) handoff_beat && count > wraps);
   c_handoff_up :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) handoff_beat && v_value < 0);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      handoff_beat && v_value < 0 && count == wraps);
   c_handoff_down :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      handoff_beat && v_value >= estimate_value);
+      handoff_beat && v_value >= BEAT_LEN - estimate_value);
   c_freq_limit :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) nco_apply && y_value != x_value);
 
@@ -454,6 +470,8 @@ bind ous_itp ous_itp_chk #(
     .itp_step       (itp_step),
     .itp_step_sat   (itp_step_sat),
     .itp_freq_lim   (itp_freq_lim),
+    .itp_wrap       (itp_wrap),
+    .itp_wrap_valid (itp_wrap_valid),
     .itp_slot_cnt   (itp_slot_cnt),
     .itp_slot_data  (itp_slot_data),
     .itp_slot_lane  (itp_slot_lane),
