@@ -213,10 +213,22 @@ package itp_ref_pkg;
       n = n0;
       m = 0;
       if (jump) begin
+        // From the moved instant on the instants are S_a apart
         v = q + acq.jump;
-        if (v < 0) m = 1;
-        else if (v >= acq.step) m = -1;
-        phase = v + m * acq.step;
+        if (v >= 0 && v < BeatLen - acq.step) begin
+          phase = v;
+        end else if (v >= BeatLen - acq.step) begin
+          phase = v - acq.step;
+          m = -1;
+        end else if (n0 <= Slots - 1 && (inst[n0] + acq.jump) / One > inst[n0-1] / One) begin
+          x[n0] = inst[n0] + acq.jump;
+          n = n0 + 1;
+          phase = v + acq.step;
+          r.extra = 1;
+        end else begin
+          phase = v + acq.step;
+          m = 1;
+        end
       end else begin
         v = q + a;
         r.adj_neg = (a < 0);

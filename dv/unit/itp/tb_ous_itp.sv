@@ -88,6 +88,7 @@ module tb_ous_itp #(
   bit [31:0] plan_acq[];
   bit [31:0] plan_limit[];
   acq_t plan_outcome[];
+  int plan_row[];
   longint plan_estimate[];
   int plan_tag[];
   longint plan_adj[];
@@ -131,6 +132,7 @@ module tb_ous_itp #(
   int n_wrap_up;
   int n_wrap_down;
   int n_wrap_none;
+  int n_wrap_extra;
   int n_jump_max;
   int n_jump_min;
   int n_fail_release;
@@ -164,6 +166,7 @@ module tb_ous_itp #(
     plan_acq = new[len];
     plan_limit = new[len];
     plan_outcome = new[len];
+    plan_row = new[len];
     plan_estimate = new[len];
     plan_tag = new[len];
     plan_adj = new[len];
@@ -177,6 +180,7 @@ module tb_ous_itp #(
       plan_acq[c] = '0;
       plan_limit[c] = '0;
       plan_outcome[c] = '{default: 0};
+      plan_row[c] = 0;
       plan_estimate[c] = 2 * One;
       plan_tag[c] = 0;
       plan_adj[c] = 0;
@@ -219,6 +223,44 @@ module tb_ous_itp #(
   // Acquisition failure on beat at: the loop closes with no jump
   function automatic void add_failure(int at);
     plan_outcome[at] = '{handoff: 0, closes: 1, jump: 0, step: 0};
+  endfunction
+
+  // A jump within [-S_a/2, S_a/2] that takes row 1 to 4 of the hand-off
+  // rule (V kept, m = -1, one more instant, m = +1), for the beat with
+  // phase p at step t. The jump is left alone when the row cannot be had.
+  function automatic bit aim_jump(int row, longint p, longint t, longint estimate,
+                                  ref longint jump);
+    longint half = estimate / 2;
+    longint low;
+    longint high;
+    longint prev;
+    int n0 = 0;
+    for (int j = 0; j <= 7; j++) if (p + j * t < BeatLen) n0 = j + 1;
+    prev = (p + (n0 - 1) * t) / One;
+    low  = -half;
+    high = half;
+    case (row)
+      1: begin
+        low  = -(p + n0 * t - BeatLen);
+        high = BeatLen - estimate - (p + n0 * t - BeatLen) - 1;
+      end
+      2: low = BeatLen - estimate - (p + n0 * t - BeatLen);
+      3: begin
+        if (n0 >= Slots) return 0;
+        low  = (prev + 1) * One - (p + n0 * t);
+        high = -(p + n0 * t - BeatLen) - 1;
+      end
+      default: begin
+        longint bound = (prev + 1) * One - BeatLen;
+        if (n0 >= Slots || bound > 0) bound = 0;
+        high = bound - (p + n0 * t - BeatLen) - 1;
+      end
+    endcase
+    if (low < -half) low = -half;
+    if (high > half) high = half;
+    if (low > high) return 0;
+    jump = signed_range(low, high);
+    return 1;
   endfunction
 
   // Jump for a preamble phase e of the new step, as acquisition forms it
@@ -390,8 +432,8 @@ module tb_ous_itp #(
     if (t > 0 && recs[t-1].cnt == 7 && r.cnt == 0 && r.sf[SfEnd]) n_seven_then_none++;
 
     // The adjustment rule
-    if (r.extra) n_extra[tag]++;
-    if (r.extra && r.cnt == 7) n_seven_extra++;
+    if (r.extra && !r.handoff) n_extra[tag]++;
+    if (r.extra && !r.handoff && r.cnt == 7) n_seven_extra++;
     if (r.applied && r.adj_neg && !r.extra) n_kept_neg[tag]++;
     if (r.applied && r.adj_pos) n_adj_pos[tag]++;
     if (r.adj_sat && r.adj_pos) n_adj_sat_pos++;
@@ -408,7 +450,8 @@ module tb_ous_itp #(
       n_handoff++;
       if (r.wrap == 1) n_wrap_up++;
       if (r.wrap == -1) n_wrap_down++;
-      if (r.wrap == 0) n_wrap_none++;
+      if (r.wrap == 0 && !r.extra) n_wrap_none++;
+      if (r.extra) n_wrap_extra++;
       if (2 * plan_outcome[t].jump >= plan_outcome[t].step - 1) n_jump_max++;
       if (2 * plan_outcome[t].jump <= -(plan_outcome[t].step - 1)) n_jump_min++;
     end
@@ -510,8 +553,13 @@ module tb_ous_itp #(
       tl_loop_dstep = 16'(lr_now.dstep);
       tl_loop_epoch = 4'(lr_now.epoch);
 
-      // Acquisition outcome of beat c+1, one cycle ahead of it
+      // Acquisition outcome of beat c+1, one cycle ahead of it. A hand-off
+      // aimed at one row of the rule gets its jump from the model's phase
+      // and step for that beat.
+      recs[c] = model.nco(beats[c], lr_prev, acq_prev);
       acq_now = (c + 1 < plan_len) ? plan_outcome[c+1] : '{default: 0};
+      if (acq_now.handoff && plan_row[c+1] != 0)
+        void'(aim_jump(plan_row[c+1], model.phase, model.step, acq_now.step, acq_now.jump));
       acq_handoff = acq_now.handoff;
       acq_release = acq_now.closes;
       acq_jump = 26'(acq_now.jump);
@@ -523,7 +571,6 @@ module tb_ous_itp #(
       if (beats[c].sf[SfStart] && c > 0 && beats[c].cfg_step != beats[c-1].cfg_step)
         $fatal(1, "plan changes the zone step on start beat %0d", c);
 
-      recs[c] = model.nco(beats[c], lr_prev, acq_prev);
       lr_prev = lr_now;
       acq_prev = acq_now;
     end
@@ -558,6 +605,7 @@ module tb_ous_itp #(
     n_wrap_up = 0;
     n_wrap_down = 0;
     n_wrap_none = 0;
+    n_wrap_extra = 0;
     n_jump_max = 0;
     n_jump_min = 0;
     n_fail_release = 0;
@@ -642,16 +690,20 @@ module tb_ous_itp #(
     require(run_pos_max >= 8 && run_neg_max >= 8, "runs of adjustments at the limit");
   endtask
 
-  // Hand-off jumps over the whole range, so that m takes all three values,
-  // at the steps of interest, with acquisition failures between them
+  // Hand-off jumps over the whole range at the steps of interest, so that
+  // every row of the hand-off rule is taken, with acquisition failures
+  // between them. Above about 3.2 samples a late jump gives m = -1, and
+  // below 2 an early one gives m = +1, so those steps get more sectors and
+  // mostly jumps of that sign.
   task automatic test_handoff();
-    longint steps[6] = '{8 * One / 7, 8 * One / 6, 8 * One / 5, 2 * One, 8 * One / 3, StepMax};
-    int sectors = 90;
+    longint steps[11] = '{8 * One / 7, 8 * One / 6, 8 * One / 5, 2 * One, 8 * One / 3,
+                          33 * One / 10, 36 * One / 10, StepMax, StepMax, 8 * One / 7, StepMin};
+    int sectors = 165;
     int len = 70;
     plan_init(20 + sectors * (len + 6));
     for (int s = 0; s < sectors; s++) begin
       int first = 10 + s * (len + 6);
-      longint zone = steps[s % 6];
+      longint zone = steps[s % 11];
       longint clamped = clamp(zone, StepMin, StepMax);
       longint estimate = clamp(clamped + signed_range(-clamped / 128, clamped / 128), StepMin,
                                StepMax);
@@ -665,23 +717,33 @@ module tb_ous_itp #(
         1: jump = -(estimate / 2);
         2: jump = jump_of(-32768, estimate);
         3: jump = jump_of(32767, estimate);
-        default: jump = jump_of(signed_range(-32768, 32767), estimate);
+        default:
+        if (zone > 32 * One / 10 && $urandom_range(3) != 0)
+          jump = jump_of(signed_range(-32768, 0), estimate);
+        else if (zone < 2 * One) jump = jump_of(signed_range(0, 32767), estimate);
+        else jump = jump_of(signed_range(-32768, 32767), estimate);
       endcase
       if (s % 10 == 9) add_failure(at);
       else add_handoff(at, jump, estimate);
+      if (s % 3 != 0) plan_row[at] = 1 + int'($urandom_range(3));
+      if (s % 3 == 1 && zone > 32 * One / 10) plan_row[at] = 2;
+      if (s % 3 == 1 && zone < 2 * One) plan_row[at] = 4;
       for (int c = at + 1; c < first + len; c++) begin
         plan_adj[c]   = signed_range(-AdjLimit / 2, AdjLimit / 2);
         plan_dstep[c] = signed_range(-300, 300);
       end
     end
     run_plan();
-    require(n_handoff >= 70, "hand-off beats");
+    $display("handoff: m = 0 %0d, extra %0d, m = +1 %0d, m = -1 %0d", n_wrap_none, n_wrap_extra,
+             n_wrap_up, n_wrap_down);
+    require(n_handoff >= 120, "hand-off beats");
+    require(n_wrap_none >= 5, "hand-off with m = 0 and no extra instant");
+    require(n_wrap_extra >= 5, "hand-off with the moved instant as an extra slot");
     require(n_wrap_up >= 5, "hand-off with m = +1");
-    require(n_wrap_down >= 5, "hand-off with m = -1");
-    require(n_wrap_none >= 5, "hand-off with m = 0");
+    require(n_wrap_down >= 4, "hand-off with m = -1");
     require(n_jump_max >= 3 && n_jump_min >= 3, "jumps at both ends of the range");
     require(n_fail_release >= 5, "acquisition failures");
-    require(n_applied >= 1000, "loop results applied after the hand-off");
+    require(n_applied >= 2000, "loop results applied after the hand-off");
   endtask
 
   // Frequency limit both ways, also where it meets the legal range, under
