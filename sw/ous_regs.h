@@ -137,6 +137,9 @@
 #define OUS_AS_FAIL_DEADLINE (1u << 26)
 #define OUS_AS_FAIL_MAG (1u << 27)
 #define OUS_AS_FAIL_END (1u << 28)
+/* m of the hand-off, two's complement */
+#define OUS_AS_WRAP_SHIFT 29u
+#define OUS_AS_WRAP_MASK 0x60000000u
 #define OUS_AM_MAG_SHIFT 0u
 #define OUS_AM_MAG_MASK 0x0000FFFFu
 #define OUS_AM_BLOCKS_SHIFT 16u
