@@ -1312,7 +1312,7 @@ class ous_tests;
         // Watch the model's NCO for clamped beats while the sector runs
         repeat (600) begin
           @(posedge env.sys_vif.clk);
-          if (env.sb.dp.nco_carry != 0) carry_beats++;
+          if (env.sb.dp.nco_saturated) carry_beats++;
           if (env.sb.bus.sf[OUS_SF_ACTIVE]) begin
             active_beats++;
             if (env.sb.bus.cnt < min_slots) min_slots = env.sb.bus.cnt;
@@ -1322,7 +1322,7 @@ class ous_tests;
     join
     env.drain();
     report_only();
-    expect_true(carry_beats > 0, "the phase clamp never held back an adjustment");
+    expect_true(carry_beats > 0, "the NCO never saturated an adjustment");
     expect_true(min_slots >= 2, $sformatf("a sector beat with %0d instants", min_slots));
     if (env.sb.rx.size() == n + 1)
       expect_true(env.sb.rx[n].count() >= 2 * active_beats, "fewer than two samples per beat");

@@ -703,11 +703,11 @@
       fork
         env.gate_after(lead, beats);
         begin
-          // The carry the NCO's clamp keeps back on the beats after the jump
+          // The hand-off beat whose jump wraps modulo the step
           repeat (beats + 40) begin
             @(posedge env.sys_vif.clk);
             #0.1;
-            if (env.sb.dp.nco_carry != 0 && env.sb.dp.nco_beat > acq_start_beat) held_back++;
+            if (env.sb.dp.nco_wrap != 0 && env.sb.dp.nco_beat > acq_start_beat) held_back++;
           end
         end
       join
@@ -721,9 +721,9 @@
       expect_equal(r.jump, (32768 * r.step_estimate + 32768) >>> 16, "jump for half a baud");
       env.regs.read(OUS_REG_ACQ_PHASE, v);
       expect_equal(longint'($signed(v)), r.jump, "ACQ_PHASE for half a baud");
-      $display("MEASURE acq half: step %06h, jump %0d for estimate %06h, %0d beats with a carry",
+      $display("MEASURE acq half: step %06h, jump %0d for estimate %06h, %0d wrapped jumps",
                steps[s], r.jump, r.step_estimate, held_back);
-      if (steps[s] == STEP_350) expect_true(held_back > 0, "the half-baud jump was not clamped at step 3.5");
+      if (steps[s] == STEP_350) expect_true(held_back > 0, "the half-baud jump did not wrap at step 3.5");
     end
   endtask
 

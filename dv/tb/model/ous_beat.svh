@@ -26,9 +26,13 @@ class ous_beat;
   longint nco_step_used;
   longint nco_adjust;
   longint nco_dstep;
-  longint nco_carry;
   longint nco_step_next;
   bit loop_applied;
+  bit nco_saturated;
+  bit nco_extra;
+  int nco_wrap;
+  bit nco_freq_lim;
+  bit nco_step_sat;
   int instants;
 
   // Interpolator slots
@@ -91,9 +95,13 @@ class ous_beat;
     nco_step_used = 0;
     nco_adjust = 0;
     nco_dstep = 0;
-    nco_carry = 0;
     nco_step_next = 0;
     loop_applied = 0;
+    nco_saturated = 0;
+    nco_extra = 0;
+    nco_wrap = 0;
+    nco_freq_lim = 0;
+    nco_step_sat = 0;
     instants = 0;
     slot_cnt = 0;
     for (int j = 0; j < OUS_SLOTS; j++) begin

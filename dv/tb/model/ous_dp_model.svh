@@ -55,6 +55,7 @@ class ous_dp_model;
   bit ev_miss;
   bit ev_hold;
   bit ev_step_sat;
+  bit ev_freq_lim;
   bit ev_lms;
   bit [23:0] step;
 
@@ -84,8 +85,10 @@ class ous_dp_model;
   longint nco_step;
   longint nco_adjust;
   longint nco_dstep;
-  longint nco_carry;
   bit nco_loop_applied;
+  bit nco_saturated;
+  bit nco_extra;
+  int nco_wrap;
 
   function new(int readers = 1);
     this.readers = readers;
@@ -173,6 +176,7 @@ class ous_dp_model;
     ev_miss = 0;
     ev_hold = 0;
     ev_step_sat = 0;
+    ev_freq_lim = 0;
     ev_acq_write = 0;
     ev_acq_fail = 0;
     ev_acq_step = '0;
@@ -183,8 +187,10 @@ class ous_dp_model;
     nco_step = 0;
     nco_adjust = 0;
     nco_dstep = 0;
-    nco_carry = 0;
     nco_loop_applied = 0;
+    nco_saturated = 0;
+    nco_extra = 0;
+    nco_wrap = 0;
   endfunction
 
   function void cycle(bit [47:0] adc, bit [3:0] sf, bit [31:0] stage[32], bit [31:0] sync_pattern,
@@ -260,14 +266,17 @@ class ous_dp_model;
     if (readers > 1)
       itp.second_reader(beat, beat_at(c - AtNco - 1), beat_at(c - AtNco + 1), second_at(c - AtNco),
                         second_at(c - AtNco - 1), second_at(c - AtNco + 1));
+    ev_freq_lim = beat.nco_freq_lim;
     step = itp.step[OUS_STEP_W-1:0];
     nco_beat = c - AtNco;
     nco_phase = beat.nco_phase;
     nco_step = beat.nco_step_used;
     nco_adjust = beat.nco_adjust;
     nco_dstep = beat.nco_dstep;
-    nco_carry = beat.nco_carry;
     nco_loop_applied = beat.loop_applied;
+    nco_saturated = beat.nco_saturated;
+    nco_extra = beat.nco_extra;
+    nco_wrap = beat.nco_wrap;
 
     // Acquisition decision for the NCO beat of the next cycle
     beat = beat_at(c - AtAcqOut);

@@ -5,16 +5,19 @@
 
 class ous_itp_model;
   localparam longint BeatSpan = longint'(OUS_LANES) <<< OUS_FRAC_W;
+  localparam int FreqLimitWord = 26;
 
   // Captured fields
   bit [31:0] zone_step;
   bit [31:0] acq_mode;
   int offset[2];
+  longint freq_limit;
+  bit freq_limit_on;
 
-  // NCO state
+  // NCO state, with the step at the start of tracking as the limit's centre
   longint phase;
   longint step;
-  longint carry;
+  longint reference;
   int epoch;
 
   // Sector counters
@@ -35,9 +38,11 @@ class ous_itp_model;
     acq_mode = '0;
     offset[0] = 0;
     offset[1] = 0;
+    freq_limit = 0;
+    freq_limit_on = 0;
     phase = 0;
     step = longint'(OUS_STEP_RESET);
-    carry = 0;
+    reference = longint'(OUS_STEP_RESET);
     epoch = 0;
     bidx = 0;
     sidx = 0;
@@ -49,6 +54,8 @@ class ous_itp_model;
   function void capture(bit [31:0] stage[OUS_ZONE_WORDS]);
     zone_step = stage[OUS_ZW_STEP];
     acq_mode  = stage[OUS_ZW_ACQ_MODE];
+    freq_limit = longint'(stage[FreqLimitWord][15:0]);
+    freq_limit_on = stage[FreqLimitWord][16];
     for (int r = 0; r < 2; r++) begin
       int lsb;
       lsb = (r == 0) ? OUS_ZF_OFS0_LSB : OUS_ZF_OFS1_LSB;
@@ -131,33 +138,38 @@ class ous_itp_model;
     longint value;
     value = longint'(zone_step[OUS_STEP_W-1:0]);
     clamped = 1;
-    if (value < longint'(OUS_STEP_MIN)) return longint'(OUS_STEP_MIN);
-    if (value > longint'(OUS_STEP_MAX)) return longint'(OUS_STEP_MAX);
+    if (value < NCO_STEP_MIN) return NCO_STEP_MIN;
+    if (value > NCO_STEP_MAX) return NCO_STEP_MAX;
     clamped = 0;
     return value;
   endfunction
 
   // NCO beat t; previous and next carry the neighbouring equalizer beats,
-  // loop_source is beat t-9. Returns 1 when the step is clamped.
+  // loop_source is beat t-9. Returns 1 when the step is clamped to its
+  // legal range; the frequency limit is flagged in the beat.
   function bit process(ous_beat beat, ous_beat previous, ous_beat next, ous_beat loop_source);
     longint step_used;
     longint step_load;
     longint instant;
     longint q;
     longint v;
-    longint u;
     longint phase_next;
-    longint carry_used;
     longint adjust;
     longint dstep;
     longint step_next;
     longint handoff;
+    longint wanted;
+    longint limited;
     int count;
+    int wrap;
     int x[OUS_LANES+3];
     bit start;
     bit acting;
+    bit handing_off;
+    bit extra;
     bit load_clamped;
     bit clamped;
+    bit held;
 
     // A zone-error beat is neither a start nor active here
     start = beat.is_capture();
@@ -182,41 +194,56 @@ class ous_itp_model;
     end
     beat.track = beat.is_active() && track_latch;
 
-    // Loop result of beat t-9, and the carry, only on active beats after the start beat.
-    // The hand-off beat takes the jump in place of a loop result.
+    // Loop result of beat t-9, only on active beats after the start beat,
+    // saturated to 1/8 sample. The hand-off beat takes the jump instead.
+    handing_off = acting && beat.acq_handoff;
     beat.loop_applied = acting && !beat.hold && loop_source.track && !loop_source.hold &&
                         (loop_source.epoch == epoch) && !beat.acq_handoff;
-    adjust = beat.loop_applied ? loop_source.loop_adjust : 0;
-    dstep = beat.loop_applied ? loop_source.loop_dstep : 0;
-    if (acting && beat.acq_handoff) adjust = beat.acq_jump;
-    carry_used = acting ? carry : 0;
+    adjust = 0;
+    dstep = 0;
+    if (beat.loop_applied) begin
+      adjust = ous_sat(loop_source.loop_adjust, NCO_ADJUST_W);
+      dstep = loop_source.loop_dstep;
+      beat.nco_saturated = (adjust != loop_source.loop_adjust);
+    end
+    if (handing_off) adjust = beat.acq_jump;
     if (acq != null && beat.loop_applied) begin
       if (handoff_beat < 0 || loop_source.index <= handoff_beat) acq.applied_before_jump++;
       else acq.applied_after_jump++;
     end
 
-    // Instants of the beat
+    // Regular instants, and Q, the next one counted from the next beat
     count = 0;
     for (int j = 0; j < OUS_SLOTS; j++) begin
       if (phase + j * step_used < BeatSpan) count++;
     end
-    beat.instants = count;
-
-    // Next phase and carry
     q = phase + count * step_used - BeatSpan;
-    v = q + adjust + carry_used;
-    u = BeatSpan - step_used - longint'(OUS_PHASE_GUARD);
-    phase_next = (v < 0) ? 0 : v;
-    if (phase_next > u) phase_next = u;
+
+    // The adjustment moves the next instant. Moved before the next beat it
+    // is one more instant of this beat; the jump wraps modulo S_a instead.
+    v = q + adjust;
+    extra = 0;
+    wrap = 0;
+    if (handing_off) begin
+      if (v < 0) wrap = 1;
+      else if (v >= beat.acq_step) wrap = -1;
+      phase_next = v + wrap * beat.acq_step;
+    end else if (v < 0) begin
+      extra = 1;
+      phase_next = v + step_used;
+    end else begin
+      phase_next = v;
+    end
+    beat.instants = count + extra;
 
     // Interpolated slots
     x[0] = previous.fse_y[OUS_LANES-1];
     for (int i = 0; i < OUS_LANES; i++) x[i+1] = beat.fse_y[i];
     x[OUS_LANES+1] = next.fse_y[0];
     x[OUS_LANES+2] = next.fse_y[1];
-    beat.slot_cnt  = beat.is_active() ? count : 0;
+    beat.slot_cnt  = beat.is_active() ? beat.instants : 0;
     for (int j = 0; j < OUS_SLOTS; j++) begin
-      instant = phase + j * step_used;
+      instant = (j < count) ? phase + j * step_used : BeatSpan + v;
       if (j < int'(beat.slot_cnt)) begin
         beat.slot_instant[j] = instant;
         beat.slot_lane[j] = int'(instant >>> OUS_FRAC_W);
@@ -234,24 +261,31 @@ class ous_itp_model;
     beat.sidx = sidx;
     beat.epoch = epoch;
 
-    // Step update, first match wins
+    // Step update, first match wins. A loop update is held within the
+    // zone's limit around the step at the start of tracking, then clamped.
     clamped = 0;
+    held = 0;
     if (start) begin
       step_next = step_load;
       clamped = load_clamped;
+      reference = step_load;
     end else if (beat.hold) begin
       step_next = step;
     end else if (beat.acq_handoff) begin
       step_next = beat.acq_step;
+      reference = beat.acq_step;
     end else if (beat.is_active()) begin
-      step_next = step + dstep;
-      if (step_next < longint'(OUS_STEP_MIN)) begin
-        step_next = longint'(OUS_STEP_MIN);
-        clamped = 1;
-      end else if (step_next > longint'(OUS_STEP_MAX)) begin
-        step_next = longint'(OUS_STEP_MAX);
-        clamped = 1;
+      wanted = step + dstep;
+      limited = wanted;
+      if (freq_limit_on) begin
+        if (limited < reference - freq_limit) limited = reference - freq_limit;
+        if (limited > reference + freq_limit) limited = reference + freq_limit;
       end
+      held = (limited != wanted);
+      step_next = limited;
+      if (step_next < NCO_STEP_MIN) step_next = NCO_STEP_MIN;
+      if (step_next > NCO_STEP_MAX) step_next = NCO_STEP_MAX;
+      clamped = (step_next != limited);
     end else begin
       step_next = step;
     end
@@ -260,20 +294,24 @@ class ous_itp_model;
     beat.nco_step_used = step_used;
     beat.nco_adjust = adjust;
     beat.nco_dstep = dstep;
-    beat.nco_carry = carry_used;
     beat.nco_step_next = step_next;
+    beat.nco_extra = extra;
+    beat.nco_wrap = wrap;
+    beat.nco_freq_lim = held;
+    beat.nco_step_sat = clamped;
 
     phase = phase_next;
-    carry = ous_sat(v - phase_next, OUS_CARRY_W);
     step = step_next;
 
-    // Zero-phase start on the hand-off; tracking after any release
+    // Zero-phase start on the hand-off; tracking after any release. The
+    // baud index follows the baud that a wrapped jump skipped or repeats.
     if (beat.acq_handoff) begin
       epoch = (epoch + 1) % (1 << OUS_EPOCH_W);
       handoff_beat = beat.index;
     end
     if (beat.acq_release && beat.is_active()) track_latch = 1;
-    if (beat.is_active()) bidx = (bidx + int'(beat.slot_cnt)) % (1 << OUS_BIDX_W);
+    if (beat.is_active())
+      bidx = (bidx + int'(beat.slot_cnt) + wrap + (1 << OUS_BIDX_W)) % (1 << OUS_BIDX_W);
     sidx = (sidx + OUS_LANES) % (1 << OUS_SIDX_W);
     return clamped;
   endfunction

@@ -3,6 +3,13 @@
 `ifndef OUS_MODEL_UTIL_SVH
 `define OUS_MODEL_UTIL_SVH
 
+// NCO limits of the datapath specification. The model keeps its own copy
+// rather than the design's include file, so that a wrong localparam there
+// shows up as a mismatch.
+localparam longint NCO_STEP_MIN = 64'h4A4925;
+localparam longint NCO_STEP_MAX = 64'hF00000;
+localparam int NCO_ADJUST_W = 20;
+
 // Signed clamp to n bits
 function automatic longint ous_sat(longint x, int n);
   longint hi;

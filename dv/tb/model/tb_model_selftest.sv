@@ -5,6 +5,9 @@ module tb_model_selftest;
 
   localparam longint BeatSpan = longint'(OUS_LANES) <<< OUS_FRAC_W;
   localparam int Latency = OUS_LAT_NCO + OUS_LAT_ITP + OUS_LAT_TL + OUS_LAT_SM;
+  localparam longint StepMin = 64'h4A4925;
+  localparam longint StepMax = 64'hF00000;
+  localparam longint Eighth = longint'(1) <<< 19;
 
   ous_dp_model model;
   int passed;
@@ -171,15 +174,16 @@ module tb_model_selftest;
 
   // Legal step for a zone step, independent of the model
   function longint clamp_step(longint zone_step);
-    if (zone_step < longint'(OUS_STEP_MIN)) return longint'(OUS_STEP_MIN);
-    if (zone_step > longint'(OUS_STEP_MAX)) return longint'(OUS_STEP_MAX);
+    if (zone_step < StepMin) return StepMin;
+    if (zone_step > StepMax) return StepMax;
     return zone_step;
   endfunction
 
   // Open-loop sectors at a constant step put baud k exactly at P_s + k S, with
-  // zone steps outside the legal range clamped on the start beat
+  // zone steps outside the legal range clamped on the start beat. A step of
+  // exactly 8/7 lies below the range and is clamped too.
   function void test_open_loop_instants();
-    longint steps[6];
+    longint steps[7];
     longint expected_step;
     longint start_beat;
     longint start_phase;
@@ -198,11 +202,12 @@ module tb_model_selftest;
     longint first_start;
     ous_beat start_record;
     steps[0] = 24'h800000;
-    steps[1] = OUS_STEP_MIN;
-    steps[2] = OUS_STEP_MAX;
+    steps[1] = NCO_STEP_MIN;
+    steps[2] = NCO_STEP_MAX;
     steps[3] = 24'h5A3C17;
     steps[4] = 24'h400000;
     steps[5] = 24'hFFFFFF;
+    steps[6] = 24'h492492;
     reset_all();
     checked = 0;
     position_bad = 0;
@@ -213,7 +218,7 @@ module tb_model_selftest;
     saturation_bad = 0;
     start_beat = -1;
     start_phase = 0;
-    for (int s = 0; s < 6; s++) begin
+    for (int s = 0; s < 7; s++) begin
       set_zone(steps[s], 16'hFFFF, 0, 0);
       expected_step = clamp_step(steps[s]);
       saturated = step_sat_count;
@@ -244,8 +249,8 @@ module tb_model_selftest;
       end
       if (step_sat_count - saturated != ((expected_step != steps[s]) ? 1 : 0)) saturation_bad++;
     end
-    check(OUS_STEP_MAX == 24'hF00000 && OUS_STEP_MAX > OUS_STEP_MIN,
-          "step range: the include file gives a maximum of 3.75 samples");
+    check(OUS_STEP_MAX == 24'hF00000 && OUS_STEP_MIN == 24'h4A4925,
+          "step range: the include file gives 65/56 to 3.75 samples");
     check(checked > 400, "open loop: bauds were checked");
     check(position_bad == 0, "open loop: instants are P_s + k S");
     check(lane_bad == 0, "open loop: lane and mu follow the instant");
@@ -255,17 +260,24 @@ module tb_model_selftest;
     check(saturation_bad == 0, "STEP_SAT exactly once for each zone step out of range");
   endfunction
 
-  // Random input with the loop closed at high gain
+  // Random input with the loop closed at high gain. Every adjustment is
+  // placed whole: the next phase is Q + A, or Q + A + T with one more
+  // instant at c_n + A when that lies before the next beat.
   function void test_slot_counts();
     longint step_value;
     longint q;
+    longint v;
     int checked;
     int count_bad;
     int starts;
     int applied;
     int continuity_bad;
-    int carried;
+    int extra_seen;
+    int extra_bad;
+    int saturated;
+    int bound_bad;
     int idle_bad;
+    int lane_bad;
     int length;
     int rounded;
     int sample_bad;
@@ -277,37 +289,40 @@ module tb_model_selftest;
     starts = 0;
     applied = 0;
     continuity_bad = 0;
-    carried = 0;
+    extra_seen = 0;
+    extra_bad = 0;
+    saturated = 0;
+    bound_bad = 0;
     idle_bad = 0;
+    lane_bad = 0;
     sample_bad = 0;
     for (int s = 0; s < 12; s++) begin
-      step_value = OUS_STEP_MIN + $urandom_range(int'(OUS_STEP_MAX - OUS_STEP_MIN));
+      step_value = StepMin + $urandom_range(int'(StepMax - StepMin));
+      if (s < 2) step_value = StepMin;
       set_zone(step_value, 0, $urandom_range(2), $urandom_range(6));
       length = 36 + $urandom_range(40);
       for (int c = 0; c < length + 4; c++) begin
         run_cycle(random_adc(31), c >= 2 && c < length, 0);
         if (model.nco_loop_applied) applied++;
+        if (model.nco_saturated) saturated++;
 
-        // Within a sector the phase held back by the clamp is carried, never
-        // lost, unless the carry saturates. Elsewhere the next phase is Q.
         current  = model.find_beat(model.nco_beat);
         previous = model.find_beat(model.nco_beat - 1);
         if (current != null && previous != null) begin
-          q = previous.nco_phase + previous.instants * previous.nco_step_used - BeatSpan;
-          if (current.is_active() && !current.is_start()) begin
-            if (ous_abs(current.nco_carry) < (longint'(1) <<< (OUS_CARRY_W - 1)) - 1) begin
-              if (current.nco_phase + current.nco_carry !=
-                  q + previous.nco_adjust + previous.nco_carry)
-                continuity_bad++;
-              else if (current.nco_carry != 0) carried++;
-            end
-          end else begin
-            if (current.nco_carry != 0 || current.nco_adjust != 0 || current.nco_dstep != 0 ||
-                current.loop_applied)
+          q = previous.nco_phase;
+          for (int j = 0; j < previous.instants - previous.nco_extra; j++) q += previous.nco_step_used;
+          q -= BeatSpan;
+          v = q + previous.nco_adjust;
+          if (previous.nco_adjust > Eighth || previous.nco_adjust < -Eighth) bound_bad++;
+          if (q < 0 || q >= previous.nco_step_used) continuity_bad++;
+          if (v < 0) begin
+            if (!previous.nco_extra || current.nco_phase != v + previous.nco_step_used) extra_bad++;
+            else extra_seen++;
+          end else if (previous.nco_extra || current.nco_phase != v) continuity_bad++;
+          if (!current.is_active() || current.is_start()) begin
+            if (current.nco_adjust != 0 || current.nco_dstep != 0 || current.loop_applied ||
+                current.nco_extra)
               idle_bad++;
-          end
-          if (!previous.is_active() || previous.is_start()) begin
-            if (current.nco_phase != q) idle_bad++;
           end
         end
 
@@ -316,6 +331,9 @@ module tb_model_selftest;
           if (model.out_sf[OUS_SF_START]) starts++;
           checked++;
           for (int j = 0; j < int'(model.out_cnt); j++) begin
+            if (model.out_lane[j] < 0 || model.out_lane[j] > 7 ||
+                (j > 0 && model.out_lane[j] <= model.out_lane[j-1]))
+              lane_bad++;
             rounded = (model.out_z[j] + 2) >>> 2;
             if (rounded > 127) rounded = 127;
             if (rounded < -128) rounded = -128;
@@ -330,24 +348,27 @@ module tb_model_selftest;
     for (int c = 0; c < 40; c++) run_cycle(random_adc(31), 0, 0);
     check(checked > 300 && starts == 12, "slot counts: beats were checked");
     check(count_bad == 0, "slot counts: 2 to 7 on every active beat, start beats included");
+    check(lane_bad == 0, "slot counts: one instant a lane at most, in lane order");
     check(sample_bad == 0, "stream sample is z rounded and saturated, bit is its sign");
     check(applied > 100, "slot counts: the loop was closed");
-    check(carried > 0 && continuity_bad == 0, "phase plus carry is continuous within a sector");
-    check(idle_bad == 0, "A, dS and C are 0 off the active beats and on the start beat");
+    check(saturated > 0 && bound_bad == 0, "adjustments saturate to 1/8 sample");
+    check(continuity_bad == 0, "next phase is Q + A when that is not negative");
+    check(extra_seen > 0 && extra_bad == 0, "an adjustment before the next beat is one more instant");
+    check(idle_bad == 0, "A and dS are 0 off the active beats and on the start beat");
   endfunction
 
   // Sectors tracking at a low step with a hot loop, each followed one to three
   // beats after its end by a start at 3.75 samples or above, and the reverse
   function void test_fast_start();
     longint step_value;
-    longint guard_limit;
     int length;
     int gap;
     int checked;
     int count_bad;
     int fast_starts;
     int start_phase_bad;
-    int held_back;
+    int pushed;
+    int phase_bad;
     int applied;
     int applied_bad;
     ous_beat current;
@@ -357,12 +378,13 @@ module tb_model_selftest;
     count_bad = 0;
     fast_starts = 0;
     start_phase_bad = 0;
-    held_back = 0;
+    pushed = 0;
+    phase_bad = 0;
     applied = 0;
     applied_bad = 0;
     for (int s = 0; s < 60; s++) begin
       if (s % 2 == 0) begin
-        step_value = OUS_STEP_MIN + $urandom_range(24'h100000);
+        step_value = StepMin + $urandom_range(24'h100000);
         set_zone(step_value, 0, 0, 12 + $urandom_range(3));
         stage[OUS_ZW_FSE_TAP0] = {6'd0, 10'd511, 6'd0, 10'd511};
         stage[OUS_ZW_TARGET] = 32'd400;
@@ -382,10 +404,10 @@ module tb_model_selftest;
           if (!current.is_active() || current.is_start() || current.hold) applied_bad++;
         end
 
-        // End beat after the loop pushed the phase against its upper clamp
-        if (current != null && previous != null && current.is_end() && previous.is_active()) begin
-          guard_limit = BeatSpan - previous.nco_step_used - longint'(OUS_PHASE_GUARD);
-          if (current.nco_phase == guard_limit) held_back++;
+        // A positive adjustment can take the next phase past T, never past T + 1/8
+        if (current != null && previous != null && previous.is_active()) begin
+          if (current.nco_phase >= previous.nco_step_used) pushed++;
+          if (current.nco_phase >= previous.nco_step_used + Eighth) phase_bad++;
         end
 
         if (model.out_sf[OUS_SF_ACTIVE]) begin
@@ -393,18 +415,200 @@ module tb_model_selftest;
           if (model.out_cnt < 2 || model.out_cnt > 7) count_bad++;
           if (model.out_sf[OUS_SF_START]) begin
             current = model.find_beat(model.out_beat);
-            if (current.nco_step_used == OUS_STEP_MAX) fast_starts++;
-            if (current.nco_phase >= longint'(OUS_STEP_MAX)) start_phase_bad++;
+            if (current.nco_step_used == StepMax) fast_starts++;
+            if (current.nco_phase >= StepMax) start_phase_bad++;
           end
         end
       end
     end
     for (int c = 0; c < 40; c++) run_cycle(random_adc(31), 0, 0);
-    check(fast_starts == 30 && held_back >= 3 && applied > 1000,
-          "fast start: sectors at 3.75 after sectors held against the clamp");
+    check(fast_starts == 30 && pushed > 0 && applied > 1000,
+          "fast start: sectors at 3.75 after sectors with the phase pushed past T");
+    check(phase_bad == 0, "fast start: the next phase stays below T + 1/8");
     check(count_bad == 0 && checked > 2000, "fast start: 2 to 7 instants on every active beat");
     check(start_phase_bad == 0, "fast start: every start beat begins below 3.75 samples");
     check(applied_bad == 0, "loop results applied only to active beats without hold after the start");
+  endfunction
+
+  // One NCO beat of a bare interpolator model. A loop result rides on a
+  // tracking source beat of the current epoch; flags as on the bus.
+  function ous_beat nco_step_beat(ous_itp_model unit, bit [3:0] flags, longint adjust = 0,
+                                  longint dstep = 0, bit hold = 0);
+    ous_beat beat;
+    ous_beat side;
+    ous_beat source;
+    beat = new();
+    side = new();
+    source = new();
+    beat.sf = flags;
+    beat.hold = hold;
+    source.track = 1;
+    source.epoch = unit.epoch;
+    source.loop_adjust = adjust;
+    source.loop_dstep = dstep;
+    void'(unit.process(beat, side, side, source));
+    return beat;
+  endfunction
+
+  function ous_beat nco_handoff_beat(ous_itp_model unit, longint jump, longint estimate);
+    ous_beat beat;
+    ous_beat side;
+    beat = new();
+    side = new();
+    beat.sf = 4'b1 << OUS_SF_ACTIVE;
+    beat.acq_handoff = 1;
+    beat.acq_release = 1;
+    beat.acq_jump = jump;
+    beat.acq_step = estimate;
+    void'(unit.process(beat, side, side, side));
+    return beat;
+  endfunction
+
+  function ous_itp_model nco_sector(longint zone_step, bit bypass, int limit = -1);
+    ous_itp_model unit;
+    bit [31:0] zone[32];
+    unit = new();
+    for (int w = 0; w < 32; w++) zone[w] = '0;
+    zone[OUS_ZW_STEP] = zone_step[31:0];
+    zone[OUS_ZW_ACQ_MODE] = bypass ? (32'd1 << OUS_ZF_BYPASS) : 32'd0;
+    if (limit >= 0) zone[26] = (32'd1 << 16) | 32'(limit);
+    unit.capture(zone);
+    return unit;
+  endfunction
+
+  // The worked example of the datapath specification, the saturation of A,
+  // and an extra instant at the smallest step with the largest pull
+  function void test_nco_extra();
+    localparam longint Start = (4'b1 << OUS_SF_START) | (4'b1 << OUS_SF_ACTIVE);
+    localparam longint Active = 4'b1 << OUS_SF_ACTIVE;
+    ous_itp_model unit;
+    ous_beat beat;
+    longint a;
+    int bad;
+
+    unit = nco_sector(24'h800000, 1'b1);
+    beat = nco_step_beat(unit, Start);
+    check(beat.slot_cnt == 4 && unit.phase == 0, "worked example: instants 0, 2, 4, 6 and Q = 0");
+    a = -209715;
+    beat = nco_step_beat(unit, Active, a);
+    check(beat.loop_applied && beat.slot_cnt == 5 && beat.nco_extra,
+          "worked example: an adjustment of -0.05 gives a fifth instant");
+    check(beat.slot_lane[4] == 7 && beat.slot_mu[4] == 60 && beat.slot_instant[4] == BeatSpan + a,
+          $sformatf("worked example: fifth instant at 7.95, lane 7, mu 60 (lane %0d, mu %0d)",
+                    beat.slot_lane[4], beat.slot_mu[4]));
+    check(unit.phase == a + 24'h800000, "worked example: the next beat starts at 1.95");
+    check(unit.bidx == 9, "worked example: the baud index counts the extra instant");
+
+    // Adjustments beyond 1/8 sample are saturated in the NCO
+    beat = nco_step_beat(unit, Active, longint'(1) <<< 25);
+    check(beat.nco_adjust == Eighth - 1 && beat.nco_saturated, "A saturates to sat_20 above");
+    beat = nco_step_beat(unit, Active, -(longint'(1) <<< 25));
+    check(beat.nco_adjust == -Eighth && beat.nco_saturated, "A saturates to sat_20 below");
+    beat = nco_step_beat(unit, Active, Eighth - 1);
+    check(!beat.nco_saturated, "A within sat_20 is not flagged");
+
+    // Smallest step, the instant before the beat end pulled back by 1/8:
+    // never an eighth instant, never two in a lane
+    bad = 0;
+    for (longint p = 0; p < StepMin; p += 24'h01F3B1) begin
+      unit = nco_sector(StepMin, 1'b1);
+      beat = nco_step_beat(unit, Start);
+      unit.phase = p;
+      beat = nco_step_beat(unit, Active, -Eighth);
+      if (beat.slot_cnt > 7 || beat.slot_cnt < 6) bad++;
+      for (int j = 1; j < int'(beat.slot_cnt); j++)
+        if (beat.slot_lane[j] <= beat.slot_lane[j-1]) bad++;
+    end
+    check(bad == 0, "at the smallest step a pull of 1/8 gives 6 or 7 instants in distinct lanes");
+
+    // No extra instant under hold or off the active beats
+    unit = nco_sector(24'h800000, 1'b1);
+    beat = nco_step_beat(unit, Start);
+    beat = nco_step_beat(unit, Active, -Eighth, 0, 1'b1);
+    check(!beat.loop_applied && !beat.nco_extra && beat.slot_cnt == 4 && unit.phase == 0,
+          "hold: A is 0, no extra instant");
+  endfunction
+
+  // The hand-off jump modulo S_a: m = +1, 0 and -1, the baud index adds n + m,
+  // and n stays n_0 even where Q + J is negative
+  function void test_nco_handoff();
+    localparam longint Start = (4'b1 << OUS_SF_START) | (4'b1 << OUS_SF_ACTIVE);
+    ous_itp_model unit;
+    ous_beat beat;
+    longint start_phase[3];
+    longint jump[3];
+    longint estimate;
+    int wrap[3];
+    int epoch;
+    estimate = 24'h7F0000;
+    start_phase = '{0, 0, 24'h600000};
+    jump = '{-(longint'(1) <<< 21), longint'(1) <<< 21, 24'h3C0000};
+    wrap = '{1, 0, -1};
+    for (int k = 0; k < 3; k++) begin
+      unit = nco_sector(24'h800000, 1'b0);
+      beat = nco_step_beat(unit, Start);
+      unit.phase = start_phase[k];
+      epoch = unit.epoch;
+      beat = nco_handoff_beat(unit, jump[k], estimate);
+      check(beat.nco_wrap == wrap[k] && !beat.nco_extra && beat.slot_cnt == 4,
+            $sformatf("hand-off: jump %0d from P %0d wraps by %0d with n = n_0 (got m %0d, n %0d)",
+                      jump[k], start_phase[k], wrap[k], beat.nco_wrap, beat.slot_cnt));
+      check(unit.phase == start_phase[k] + jump[k] + wrap[k] * estimate && unit.phase >= 0 &&
+            unit.phase < estimate, $sformatf("hand-off: next phase in [0, S_a) for m = %0d", wrap[k]));
+      check(unit.bidx == 4 + 4 + wrap[k], $sformatf("hand-off: baud index adds n + m for m = %0d", wrap[k]));
+      check(unit.step == estimate && unit.reference == estimate && unit.epoch == (epoch + 1) % 16,
+            "hand-off: S and S_0 take S_a, and the epoch steps");
+    end
+  endfunction
+
+  // Frequency limit around S_0: both directions, with STEP_SAT at once, hold,
+  // the limit disabled, and S_0 taken again on the next start
+  function void test_freq_limit();
+    localparam longint Start = (4'b1 << OUS_SF_START) | (4'b1 << OUS_SF_ACTIVE);
+    localparam longint Active = 4'b1 << OUS_SF_ACTIVE;
+    ous_itp_model unit;
+    ous_beat beat;
+    bit clamped;
+
+    unit = nco_sector(24'h800000, 1'b1, 'h100);
+    beat = nco_step_beat(unit, Start);
+    beat = nco_step_beat(unit, Active, 0, 'h80);
+    beat = nco_step_beat(unit, Active, 0, 'h80);
+    check(unit.step == 24'h800100 && !beat.nco_freq_lim, "limit: updates up to S_0 + L pass");
+    beat = nco_step_beat(unit, Active, 0, 'h80);
+    check(unit.step == 24'h800100 && beat.nco_freq_lim && !beat.nco_step_sat,
+          "limit: an update past S_0 + L is held there and flagged");
+    beat = nco_step_beat(unit, Active, 0, 0, 1'b1);
+    check(unit.step == 24'h800100 && !beat.nco_freq_lim, "limit: hold leaves S as it is");
+    beat = nco_step_beat(unit, Active, 0, -'h300);
+    check(unit.step == 24'h7FFF00 && beat.nco_freq_lim, "limit: an update below S_0 - L is held there");
+    beat = nco_step_beat(unit, Active, 0, 0);
+    check(unit.step == 24'h7FFF00 && !beat.nco_freq_lim, "limit: no update, no flag");
+
+    // Limit and legal range in one update
+    unit = nco_sector(24'hF00000, 1'b1, 'h1000);
+    beat = nco_step_beat(unit, Start);
+    beat = nco_step_beat(unit, Active, 0, 'h2000);
+    check(unit.step == 24'hF00000 && beat.nco_freq_lim && beat.nco_step_sat,
+          "limit: FREQ_LIM and STEP_SAT raised by one update");
+
+    // Enable clear: the same update passes
+    unit = nco_sector(24'h800000, 1'b1);
+    beat = nco_step_beat(unit, Start);
+    beat = nco_step_beat(unit, Active, 0, 'h4000);
+    check(unit.step == 24'h804000 && !beat.nco_freq_lim, "limit: disabled, the step follows the loop");
+
+    // The next start takes S_0 from its own zone step
+    unit = nco_sector(24'h800000, 1'b1, 'h10);
+    beat = nco_step_beat(unit, Start);
+    beat = nco_step_beat(unit, Active, 0, 'h40);
+    check(unit.step == 24'h800010, "limit: first sector held at S_0 + L");
+    unit.zone_step = 24'h700000;
+    beat = nco_step_beat(unit, Start);
+    beat = nco_step_beat(unit, Active, 0, -'h40);
+    check(unit.reference == 24'h700000 && unit.step == 24'h6FFFF0 && beat.nco_freq_lim,
+          "limit: S_0 is the zone step of the new start");
+    check(unit.loaded_step(clamped) == 24'h700000 && !clamped, "limit: start beat loads unclamped");
   endfunction
 
   // Zero input keeps the closed loop still; random input moves it
@@ -477,7 +681,7 @@ module tb_model_selftest;
         sector = (model.nco_beat < 41) ? 0 : 1;
         if (first_applied[sector] < 0) first_applied[sector] = model.nco_beat;
         source = model.find_beat(model.nco_beat - OUS_LAT_LOOP);
-        if (source == null || source.loop_adjust != model.nco_adjust ||
+        if (source == null || ous_sat(source.loop_adjust, 20) != model.nco_adjust ||
             source.loop_dstep != model.nco_dstep)
           value_bad++;
       end
@@ -944,7 +1148,7 @@ module tb_model_selftest;
     check(found_count == 0 && miss_count == 0, "zone error: no sync verdict");
   endfunction
 
-  // After reset the step is 2.0 and the phase, carry and epoch are 0. A read
+  // After reset the step is 2.0 and the phase and epoch are 0. A read
   // gate already high at reset opens a zone-error sector that moves none of them.
   function void test_reset_state();
     ous_beat record;
@@ -968,7 +1172,7 @@ module tb_model_selftest;
     end
     for (int b = 0; b <= 60 - 1 - OUS_LAT_NCO; b++) begin
       record = model.find_beat(b);
-      if (record == null || record.nco_phase != 0 || record.nco_carry != 0 ||
+      if (record == null || record.nco_phase != 0 || record.nco_extra != 0 ||
           record.nco_step_used != OUS_STEP_RESET || record.nco_step_next != OUS_STEP_RESET ||
           record.epoch != 0 || record.slot_cnt != 0)
         state_bad++;
@@ -976,7 +1180,7 @@ module tb_model_selftest;
     record = model.find_beat(0);
     check(record != null && record.is_zone_err(), "reset: a gate high at reset is a zone error");
     check(register_bad == 0, "reset: step register stays at 2.0 through a zone-error sector");
-    check(state_bad == 0, "reset: phase, carry and epoch 0 and step 2.0 until the first start");
+    check(state_bad == 0, "reset: phase and epoch 0 and step 2.0 until the first start");
 
     // First real sector
     set_zone(24'h6A0000, 16'hFFFF, 0, 0);
@@ -1513,6 +1717,9 @@ module tb_model_selftest;
     test_open_loop_instants();
     test_slot_counts();
     test_fast_start();
+    test_nco_extra();
+    test_nco_handoff();
+    test_freq_limit();
     test_zero_input(1);
     test_zero_input(0);
     test_loop_delay();
