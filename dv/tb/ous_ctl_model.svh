@@ -7,6 +7,10 @@ class ous_ctl_model;
   localparam int COPY_CYCLES = 33;
   localparam int READERS = OUS_TB_READERS;
 
+  // STATUS and IRQ_EN, with FREQ_LIM above the bits of the include file
+  localparam int ST_FREQ_LIM = 10;
+  localparam int ST_BITS = 11;
+
   // Volatile registers kept in the history
   localparam int V_STATUS = 0;
   localparam int V_SEQ = 1;
@@ -28,8 +32,8 @@ class ous_ctl_model;
   bit [15:0] valid;
 
   // Registers
-  bit [OUS_ST_W-1:0] status;
-  bit [OUS_ST_W-1:0] irq_en;
+  bit [ST_BITS-1:0] status;
+  bit [ST_BITS-1:0] irq_en;
   bit [31:0] sync_pattern;
   bit [31:0] sync_ctrl;
   bit [31:0] sync_window;
@@ -315,8 +319,8 @@ class ous_ctl_model;
       return;
     end
     case (addr)
-      OUS_REG_STATUS: status = status & ~OUS_ST_W'(data & m);
-      OUS_REG_IRQ_EN: irq_en = OUS_ST_W'(merge(32'(irq_en), data, strb, 32'h3FF));
+      OUS_REG_STATUS: status = status & ~ST_BITS'(data & m);
+      OUS_REG_IRQ_EN: irq_en = ST_BITS'(merge(32'(irq_en), data, strb, 32'h7FF));
       OUS_REG_ZONE_COMMIT:
       if (strb[0]) begin
         zone = data[3:0];

@@ -40,6 +40,7 @@ class ous_scoreboard;
   int miss_events;
   int hold_events;
   int sat_events;
+  int freq_lim_events;
   int acq_events;
   int acq_fail_events;
   int slot_histogram[8];
@@ -132,6 +133,7 @@ class ous_scoreboard;
     miss_events = 0;
     hold_events = 0;
     sat_events = 0;
+    freq_lim_events = 0;
     acq_events = 0;
     acq_fail_events = 0;
     foreach (slot_histogram[i]) slot_histogram[i] = 0;
@@ -287,6 +289,10 @@ class ous_scoreboard;
     if (dp.ev_step_sat) begin
       sat_events++;
       ctl.schedule(LAT_STEP, ctl.EV_STATUS, OUS_ST_STEP_SAT);
+    end
+    if (dp.ev_freq_lim) begin
+      freq_lim_events++;
+      ctl.schedule(LAT_STEP, ctl.EV_STATUS, ctl.ST_FREQ_LIM);
     end
     ctl.schedule(LAT_STEP, ctl.EV_NCO_STEP, dp.step);
     return b;

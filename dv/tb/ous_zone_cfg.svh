@@ -33,8 +33,12 @@ class ous_zone_cfg;
   bit [31:0] reserved[OUS_ZONE_WORDS];
   bit signed [8:0] offset[2];
   bit signed [9:0] jeq[2][OUS_JEQ_TAPS];
+  bit [15:0] freq_limit;
+  bit freq_limit_on;
 
   constraint c_step {step inside {[OUS_STEP_MIN : 24'hD55555]};}
+
+  localparam int FreqLimitWord = 26;
 
   function new();
     transparent(24'h800000);
@@ -77,6 +81,8 @@ class ous_zone_cfg;
     acq_dmin = 16'd0;
     acq_ref = reference_phase();
     offset  = '{9'sd0, 9'sd0};
+    freq_limit = '0;
+    freq_limit_on = 1'b0;
     joint_mean();
   endfunction
 
@@ -216,6 +222,7 @@ class ous_zone_cfg;
         v[OUS_ZF_DMIN_LSB+:16] = acq_dmin;
       end
       OUS_ZW_ACQ_REF: v[15:0] = acq_ref;
+      FreqLimitWord: v[16:0] = {freq_limit_on, freq_limit};
       OUS_ZW_OFFSET: begin
         v[OUS_ZF_OFS0_LSB+:OUS_ZF_OFS_W] = offset[0];
         v[OUS_ZF_OFS1_LSB+:OUS_ZF_OFS_W] = offset[1];
@@ -312,6 +319,6 @@ class ous_regs;
   endtask
 
   task clear_status();
-    apb.write(OUS_REG_STATUS, 32'h3FF);
+    apb.write(OUS_REG_STATUS, 32'h7FF);
   endtask
 endclass
