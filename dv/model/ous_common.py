@@ -15,8 +15,7 @@ TAP_MAX = 511
 TAP_MIN = -512
 TAP_SCALE = 256.0
 FE_SCALE = 4.0
-PHASE_GUARD = 1 << 16
-STEP_MIN = 0x492493
+STEP_MIN = 0x4A4925
 # The include file's 24'h3C0000 reads as 0.9375 sample in 2.22, below STEP_MIN,
 # so we take the 3.75 samples per baud it evidently stands for
 STEP_MAX = 0xF00000
@@ -297,6 +296,8 @@ def zone_fields(words):
         "reference": words[19] & 0xFFFF,
         "offsets": [signed(words[20], 9), signed(words[20] >> 16, 9)],
         "jeq": np.array([[signed(words[21 + m] >> (16 * r), 10) for m in range(JEQ_TAPS)] for r in range(2)], dtype=np.int64),
+        "freq_limit": words[26] & 0xFFFF,
+        "freq_limit_on": (words[26] >> 16) & 1,
     }
 
 

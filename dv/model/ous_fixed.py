@@ -200,7 +200,6 @@ class FixedLoop:
         frac = w["frac"]
         one = 1 << frac
         eight = 8 * one
-        guard = one >> 6
         step_min = (oc.STEP_MIN * one) >> oc.FRAC_W
         step_max = (oc.STEP_MAX * one) >> oc.FRAC_W
         two = self.readers > 1
@@ -251,20 +250,49 @@ class FixedLoop:
             decision_beat = self.acquisition["beat"]
         handoff = self.acquisition is not None and self.acquisition["outcome"] == "handoff"
 
-        nco = {"phase": self.start_phase, "carry": 0, "step": step_zone, "baud": 0, "epoch": 0, "tracking": False,
-               "next": first_beat}
+        # The frequency limit holds loop updates of the step within L of the
+        # step at the start of tracking, which is the zone step or S_a
+        limit_on = fields.get("freq_limit_on", 0)
+        limit = rescale(fields.get("freq_limit", 0), frac)
+        nco = {"phase": self.start_phase, "step": step_zone, "reference": step_zone, "baud": 0, "delivered": 0,
+               "epoch": 0, "tracking": False, "next": first_beat}
         pending = {}
         beats = {}
         beat_steps = {}
         history = [[], []]
 
         def advance():
-            """Instants of the next NCO beat, then its phase update."""
+            """Instants of the next NCO beat, then its phase and step update.
+
+            The adjustment moves the next instant whole: before the next beat
+            it is one more instant of this beat. The hand-off jump wraps
+            modulo S_a instead, and the baud index follows the baud served.
+            """
             beat = nco["next"]
+            active = beat < end_beat
             use = step_zone if beat == first_beat else nco["step"]
             instants = []
             while len(instants) < 8 and nco["phase"] + len(instants) * use < eight:
                 instants.append(nco["phase"] + len(instants) * use)
+            adjust, delta = pending.pop(beat, (0, 0))
+            if not active:
+                adjust, delta = 0, 0
+            adjust = int(sat(adjust, frac - 2))
+            hand = handoff and beat == decision_beat
+            if hand:
+                adjust = rescale(self.acquisition["jump"], frac)
+            value = instants[-1] + use - eight + adjust
+            wrap = 0
+            if hand:
+                estimate = rescale(self.acquisition["step"], frac)
+                wrap = 1 if value < 0 else (-1 if value >= estimate else 0)
+                nco["phase"] = value + wrap * estimate
+            elif value < 0:
+                instants.append(eight + value)
+                nco["phase"] = value + use
+            else:
+                nco["phase"] = value
+
             if self.acquisition is None:
                 nco["tracking"] = nco["tracking"] or nco["baud"] >= fields["handoff"]
             else:
@@ -273,7 +301,7 @@ class FixedLoop:
             for unit in adapt:
                 unit.ready(beat + 1)
             slots = []
-            for c in instants if beat < end_beat else []:
+            for c in instants if active else []:
                 lane = c >> frac
                 mu_code = (c >> (frac - w["mu"])) & ((1 << w["mu"]) - 1)
                 base = 8 * beat + lane - origin
@@ -288,20 +316,21 @@ class FixedLoop:
                 else:
                     z = [farrow(streams[0][base - 1: base + 3], mu_code, w)]
                     place = [(lane, mu_code)]
-                slots.append((c, place, z, nco["baud"]))
+                slots.append((c, place, z, nco["delivered"]))
                 nco["baud"] += 1
+                nco["delivered"] += 1
+            nco["baud"] += wrap
             beats[beat] = (slots, nco["tracking"], first_baud, nco["epoch"])
 
-            adjust, delta = pending.pop(beat, (0, 0))
-            if handoff and beat == decision_beat:
-                adjust = int(sat(rescale(self.acquisition["jump"], frac), frac + 4))
-            value = instants[-1] + use - eight + adjust + (0 if beat == first_beat else nco["carry"])
-            nco["phase"] = min(max(value, 0), eight - use - guard)
-            nco["carry"] = int(sat(value - nco["phase"], frac + 4))
-            nco["step"] = min(max(use + delta, step_min), step_max)
-            if handoff and beat == decision_beat:
+            if hand:
                 nco["step"] = rescale(self.acquisition["step"], frac)
+                nco["reference"] = nco["step"]
                 nco["epoch"] += 1
+            elif active:
+                wanted = use + delta
+                if limit_on:
+                    wanted = min(max(wanted, nco["reference"] - limit), nco["reference"] + limit)
+                nco["step"] = min(max(wanted, step_min), step_max)
             beat_steps[beat] = nco["step"]
             nco["next"] = beat + 1
 
