@@ -1289,15 +1289,18 @@ class ous_tests;
   endtask
 
   // ---------------------------------------------------------------------
-  // Phase clamp at S = 3.33 with large adjustments
+  // Large adjustments at S = 3.33. The loop asks for far more than 1/8
+  // sample a beat, so the NCO saturates A both ways. A positive one can put
+  // the next beat's first instant past T and a negative one can give a beat
+  // one more instant, and every beat must still keep two instants.
 
   task t_phase_clamp();
     int active_beats;
     int min_slots;
-    int carry_beats;
+    int max_slots;
     int n;
     env.channel.osr_milli = 3330;
-    env.channel.data_bits = 384;
+    env.channel.data_bits = 640;
     env.channel.freq_ppm  = 2000;
     readback_zone(0, STEP_333, 8, 0, 1'b1);
     env.select_zone(0);
@@ -1305,27 +1308,35 @@ class ous_tests;
     n = env.sb.rx.size();
     active_beats = 0;
     min_slots = 8;
-    carry_beats = 0;
+    max_slots = 0;
+    record_start();
     fork
       env.channel_sector();
       begin
-        // Watch the model's NCO for clamped beats while the sector runs
-        repeat (600) begin
+        repeat (900) begin
           @(posedge env.sys_vif.clk);
-          if (env.sb.dp.nco_saturated) carry_beats++;
+          #0.1;
           if (env.sb.bus.sf[OUS_SF_ACTIVE]) begin
             active_beats++;
             if (env.sb.bus.cnt < min_slots) min_slots = env.sb.bus.cnt;
+            if (env.sb.bus.cnt > max_slots) max_slots = env.sb.bus.cnt;
           end
         end
       end
     join
     env.drain();
+    record_check("large adjustments at 3.33");
     report_only();
-    expect_true(carry_beats > 0, "the NCO never saturated an adjustment");
-    expect_true(min_slots >= 2, $sformatf("a sector beat with %0d instants", min_slots));
+    $display("MEASURE nco large adjustments: %0d and %0d saturated, %0d past T, %0d extra instants, %0d to %0d slots",
+             saturated_up, saturated_down, past_step, extra_instants, min_slots, max_slots);
+    expect_true(saturated_up > 0 && saturated_down > 0, "the NCO did not saturate adjustments both ways");
+    expect_true(past_step > 0, "no adjustment put the next beat's first instant past T");
+    expect_true(extra_instants > 0, "no adjustment gave a beat one more instant");
+    expect_true(min_slots >= 2 && max_slots <= 7, $sformatf("sector beats with %0d to %0d instants",
+                                                            min_slots, max_slots));
     if (env.sb.rx.size() == n + 1)
       expect_true(env.sb.rx[n].count() >= 2 * active_beats, "fewer than two samples per beat");
+    else ous_report::error(name, "no sector received");
   endtask
 
   // ---------------------------------------------------------------------
@@ -1483,6 +1494,7 @@ class ous_tests;
   `include "ous_tests_lms.svh"
   `include "ous_tests_acq.svh"
   `include "ous_tests_2r.svh"
+  `include "ous_tests_nco.svh"
 
   // ---------------------------------------------------------------------
 
@@ -1530,6 +1542,9 @@ class ous_tests;
       "acq_none": t_acq_none();
       "acq_short": t_acq_short();
       "acq_fields": t_acq_fields();
+      "nco_steps": t_nco_steps();
+      "nco_handoff": t_nco_handoff();
+      "nco_freq_limit": t_nco_freq_limit();
       default: known = 1'b0;
     endcase
     if (known || OUS_TB_READERS < 2) return;

@@ -5,6 +5,8 @@
 -f rtl/ous_2r.f
 -f dv/sva/ous_sva.f
 dv/tb/model/ous_model_pkg.sv
+dv/tb/targets/ous_instant_pkg.sv
+dv/tb/targets/ous_instant_mon.sv
 dv/tb/ous_sys_if.sv
 dv/tb/ous_adc_if.sv
 dv/tb/ous_gate_if.sv
