@@ -90,6 +90,39 @@ R2-4  A sector ending before the sync      medium   Any sector with sync enabled
       good.                                         sync miss and bad.                    window opens)
 ===== ==================================== ======== ===================================== ==============================
 
+NCO placement rule
+------------------
+
+These cases led to the NCO rule that places every adjustment within its
+beat, which replaced the clamp and carry of DR-10.
+
+===== ==================================== ======== ===================================== ==============================
+case  failing case                         severity fix                                   covered by
+===== ==================================== ======== ===================================== ==============================
+N-1   A negative jump or adjustment that   high     Adjustments saturate to 1/8 sample    top-level ``nco_steps``,
+      would put an instant before its               and are placed whole. One that        ``phase_clamp``,
+      beat's start waited in the carry,             reaches before the next beat gives    ``nco_handoff``; model
+      for hundreds of bauds at a step               its own beat one more instant.        self-test; ``make
+      close to 8/n. A clean sector at                                                     targets-selftest`` (0.031 T at
+      OSR 2.00 was 0.46 T off at baud                                                     baud 120 on that sector)
+      120.
+N-2   At a step of exactly 8/7 a beat      high     ``OUS_STEP_MIN`` is 65/56 sample, so  top-level ``nco_steps`` (8/7
+      can already hold seven instants,              an extra instant never shares a lane  clamped with STEP_SAT, and
+      so an instant moved earlier would             and a beat never holds eight. A zone  the minimum); model self-test
+      be an eighth.                                 step of 8/7 is clamped and raises
+                                                    STEP_SAT.
+N-3   A hand-off jump applied whole can    high     The jump is applied modulo S_a, so    top-level ``nco_handoff``
+      move the next instant before the              the next beat starts in [0, S_a),     (m = -1, 0 and +1, jumps from
+      next beat or past a whole step, so            and the hand-off beat adds n + m to   -T/2 to +T/2) and
+      the baud index would lose count of            the baud index.                       ``acq_half``; model self-test
+      the written grid.
+N-4   Nothing but the legal range bounds   medium   A per-zone limit around the step at   top-level ``nco_freq_limit``
+      the loop's step, so a run of wrong            the start of tracking, held through   (both ways, gear shift, hold,
+      decisions can pull it far from the            gear shifts, coast and a change of    zone switch, FREQ_LIM at its
+      acquired frequency.                           ``zone_sel``, with the FREQ_LIM       exact cycle); model self-test
+                                                    status bit.
+===== ==================================== ======== ===================================== ==============================
+
 Findings during the build
 -------------------------
 

@@ -22,9 +22,11 @@ acquisition and LMS on ous_2r      The Python datapath copy follows the
                                    instant), and ``make targets-2r-acq`` (in
                                    CI) matches the block bit for bit in all 12
                                    sectors. The SV model follows the same
-                                   rules, but no top-level test of ous_2r runs
-                                   acquisition or sets LMS_EN, so the SV side
-                                   of those paths is not run against the RTL.
+                                   rules, but on ous_2r only the top-level
+                                   ``nco_handoff`` runs acquisition, with both
+                                   readers fed the same beats, and no test
+                                   sets LMS_EN, so most of the SV side of
+                                   those paths is not run against the RTL.
 ================================== ============================================
 
 Missed targets
@@ -34,7 +36,11 @@ Every requirement target is missed at 16 dB input SNR with acquisition in
 front. The best figure below is from ``make targets-full`` (2,000
 sectors) unless it names another target, and the results page has the
 rest. The block and its Python copy agree bit for bit in every sector of
-``ous_1r``, so none of these is a datapath fault.
+``ous_1r``, so none of these is a datapath fault. These figures were
+measured on the earlier NCO, which held back in a carry any adjustment
+that would put an instant before the start of its beat. The 2,000-sector
+set has not been run again with the NCO that places every adjustment
+within its beat.
 
 ============================ =============================== ==============================================
 target                       best figure                     reason
@@ -42,8 +48,8 @@ target                       best figure                     reason
 acquisition phase error,     55.8 % of sectors (1,115),      The Cramer-Rao bound over the longest window
 4 % of T at baud 120 in      median 0.035 T. The first       allowed is 0.042 to 0.056 T at baud 120 (one
 99 % of sectors              attempt, a 96-baud window       standard deviation), 2.7 to 3.6 times what
-                             (``make targets                 99 % of sectors need. Some jumps also wait
-                             TGT_ACQ=8,96,3``), met 52 %     in the NCO's carry (see the weaknesses).
+                             (``make targets                 99 % of sectors need. On the earlier NCO
+                             TGT_ACQ=8,96,3``), met 52 %     some jumps also waited in its carry.
                              of 48 sectors.
 acquisition frequency error, 11.5 % of sectors (230),        The Cramer-Rao bound is 583 to 787 ppm, 15 to
 100 ppm at baud 120 in 99 %  median 493 ppm. The first       20 times what 99 % of sectors need. The
@@ -63,8 +69,8 @@ sync fractional phase within 612 of 2,000 sectors, median    The timing error at
 ============================ =============================== ==============================================
 
 ``ous_2r`` misses the tracking, output SNR and sync targets too, measured
-in acquisition bypass from a random start phase (``make targets-2r-full``,
-2,000 sectors): output SNR within 0.5 dB in 1,194 sectors, slips in 237,
+on the earlier NCO in acquisition bypass from a random start phase (``make
+targets-2r-full``, 2,000 sectors): output SNR within 0.5 dB in 1,194 sectors, slips in 237,
 sync index exact in 1,603, tracking RMS met in 87. Its loop runs on the
 one-reader gains with a delay of 12 beats instead of 9, which the harness
 has not retuned, and its acquisition targets are not measured.
@@ -126,19 +132,6 @@ Weaknesses
   within a window of 4 cycles, although the interface specification gives
   the cycle in which they are written. The other registers set by internal
   events are checked at their exact cycle.
-- A negative phase jump at the hand-off, or any negative adjustment, that
-  would put an instant before the start of its beat is held in the NCO's
-  carry until the phase of a later beat leaves room for it. With a step
-  close to 8/n samples for a whole n (OSR 2.00 with no offset, for
-  example) the phase moves little from beat to beat, so the carry can wait
-  for hundreds of bauds. A clean sector at OSR 2.00 was still 0.46 T off
-  at baud 120 although the jump was aimed within 0.032 T
-  (``make targets-selftest``), and 56 sectors of ``make targets-full``
-  were more than 0.02 T from the aim at baud 120. This follows the
-  datapath specification's clamp and carry rule, which lets no instant
-  fall before the start of its beat. Removing the limit needs an NCO that
-  can place an instant in the previous beat's last lane, which the
-  interpolator windows do not reach today.
 - On clean preambles acquisition leaves up to about 0.03 T and 100 ppm
   (``make targets-selftest``), a good part of both targets before any
   noise. On the three clean sectors of the self-test, at OSR 1.25, 2.00

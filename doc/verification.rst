@@ -36,6 +36,9 @@ which measures line coverage. It contains:
   channel's PW50 and rate;
 - a scoreboard that compares every stream beat (TDATA, TUSER, TKEEP, TLAST),
   every register read and PSLVERR, and status and ``irq``;
+- the instant monitor of the target bench, bound to ``ous_itp``, through
+  which the NCO tests compare the baud index, sample index, lane, mu and
+  epoch of every baud with the model;
 - a cycle watchdog that fails a test that hangs.
 
 A NumPy floating-point model (dv/model) with ideal band-limited
@@ -64,9 +67,10 @@ dropouts, being on the medium, hit both. Zones written by the ous_1r tests
 take the rounded mean of both readers on ``ous_2r`` (joint centre taps of
 128 each), which gives back the first reader's samples exactly when the
 second copies it, so every ous_1r test checks both banks on ``ous_2r``.
-The datapath model also runs acquisition and LMS with two readers, but no
-test checks them on ``ous_2r`` yet, so its readback zones stay in
-acquisition bypass with LMS off.
+The datapath model also runs acquisition and LMS with two readers. Only
+``nco_handoff`` runs acquisition on ``ous_2r``, on a transparent zone with
+both readers fed the same beats, and no test sets LMS_EN there, so its
+readback zones stay in acquisition bypass with LMS off.
 
 Bound checkers (dv/sva) carry the invariants as concurrent assertions:
 one slot per NCO instant, phase continuity except at an epoch change, the
@@ -108,7 +112,7 @@ Test suites
 ==================== ============================== =================================================
 make target          what runs                      checks
 ==================== ============================== =================================================
-``test-top``         45 top-level runs of ous_1r    every stream beat, register read and status bit
+``test-top``         48 top-level runs of ous_1r    every stream beat, register read and status bit
                      on fixed seeds, two of them    against the models, with the bound checkers on
                      from a random register state
 ``test-top-vlt``     the same runs under Verilator  as above, with line coverage
@@ -118,8 +122,8 @@ make target          what runs                      checks
                                                     against an independent model
 ``test-pck``         22 unit runs of ous_pck        every stream beat and event against an
                                                     independent model
-``test-top-2r``      17 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
-                     its own tests, ten ous_1r
+``test-top-2r``      20 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
+                     its own tests, 13 ous_1r
                      tests and one run from a
                      random register state
 ``test-top-2r-full`` 36 runs of ous_2r, every       as above (not in CI)
@@ -186,7 +190,10 @@ status_timing  every register with an internal event read back to back around
                its update, with the reads shifted a cycle against the events,
                until each was read in the cycle before and in the first cycle of
                an update
-phase_clamp    the phase clamp at S = 3.33 with a large positive adjustment
+phase_clamp    a readback sector at S = 3.33 whose loop asks for far more than 1/8
+               sample a beat: adjustments saturated both ways, an extra instant, a
+               first instant past T, two to seven instants in every beat, and every
+               baud's instant equal to the model's
 loop_latency   interpolator output to NCO and NCO to NCO latencies, measured
 hold           asperity and dropout holds in tracking
 step_sat       the step register driven into both limits
@@ -222,9 +229,9 @@ acq_asperity   an asperity in mid-preamble at OSR 1.25, 2.0 and 3.33: the blocks
 acq_gap        B = 16, W = 96, L = 3 with hold over block 3 alone: pairs 4-1, 5-2
                and 7-4, seven accepted blocks, hand-off after block 7
 acq_half       a phase error of exactly half a baud at OSR 3.33 and 1.25, and at
-               a step of 3.5 where the jump meets the NCO's clamp and part of it
-               carries (the reference phase and settle are chosen from a planning
-               run of the model): the jump is +S_a/2, also in ACQ_PHASE
+               a step of 3.5 where the jump reaches past S_a and wraps back (the
+               reference phase and settle are chosen from a planning run of the
+               model): the jump is +S_a/2, also in ACQ_PHASE
 acq_none       no preamble: failure on the magnitude, ACQ_FAIL, bad TLAST, ``irq``,
                no jump, the NCO keeps the zone step
 acq_short      sectors of 1, 12 and 27 beats end before the hand-off: the failure
@@ -233,6 +240,21 @@ acq_short      sectors of 1, 12 and 27 beats end before the hand-off: the failur
 acq_fields     63 sectors with windows of 1 to 63 blocks of 4 bauds and lags of
                1 to 15, so that every entry of the estimate's reciprocal tables
                is used; the accepted block count follows the window rules
+nco_steps      zone steps of 8/7 (clamped to the minimum, with STEP_SAT), the
+               minimum 65/56, 8/6, 8/5, 2, 8/3 and 3.75 under a sawtooth that
+               makes runs of saturated adjustments both ways; each step must give
+               an extra instant and runs of three beats or more each way, with a
+               smaller loop gain where the first sector gave no extra instant
+nco_handoff    acquisition sectors planned for jumps of -T/2, -T/4, 0, +T/4 and
+               +T/2 at S = 2.0, and -T/2, 0 and +T/2 at 3.33 and 1.25, with the
+               settle chosen so that a jump of -T/2 wraps forward (m = +1) and
+               one of +T/2 wraps back (m = -1); every m must occur, and the baud
+               index follows the baud served
+nco_freq_limit ramps drive the step into the zone's frequency limit upwards and
+               downwards, then through a gear shift and four beats of hold while
+               limited, a switch to a zone without the limit (where the step
+               passes it) and back; FREQ_LIM is read in the cycle before and the
+               first cycle of its rise
 ============== ===================================================================
 
 The output SNR of ``lms_pw50`` is measured on the channel's written bits:
@@ -250,6 +272,17 @@ the hold and gap cases are worked out in the test from the acquisition
 rules, apart from the model. On ``ous_1r`` every other top-level test runs
 its readback zones in acquisition mode, except osr200, phase_clamp and the
 tests on transparent zones, which keep acquisition bypass.
+
+The NCO tests compare, besides the stream and the registers, every baud
+that ``ous_itp`` delivers (baud index, sample index, lane, mu and epoch)
+with the model, and each fails when its case never came up. Near the
+smallest step the next instant moves on by about 1/8 sample a beat of its
+own accord, which a saturated negative adjustment just cancels, so at that
+step an extra instant needs a smaller pull, and ``nco_steps`` lowers the
+loop gain until it has one. ``nco_handoff`` plans each sector with the
+acquisition model on the beats it will send, from phase 0 after a reset.
+At S = 2.0 from phase 0 every next instant ``Q`` is 0, so there a jump can
+only wrap forward.
 
 Tests of ous_2r
 ---------------
@@ -285,8 +318,10 @@ random_2r      random sectors as ``random``, with random offsets, amplitudes,
 The ous_1r tests that ``test-top-2r`` runs on ``ous_2r`` are ``regs``,
 ``zero_phase``, ``seven``, ``osr125``, ``osr333``, ``phase_clamp``,
 ``loop_latency`` (which expects 12 beats from NCO to NCO and 8 cycles from
-interpolator output to NCO), ``hold``, ``random``, ``reset_mid`` and
-``random_init``. ``test-top-2r-full`` adds the rest.
+interpolator output to NCO), ``hold``, ``random``, ``reset_mid``,
+``nco_steps``, ``nco_handoff``, ``nco_freq_limit`` and ``random_init``.
+``nco_handoff`` is the one top-level test that runs acquisition on
+``ous_2r``, with both readers fed the same beats. ``test-top-2r-full`` adds the rest.
 
 Acquisition unit bench
 ----------------------
@@ -376,5 +411,5 @@ follows the two-reader rules of the datapath specification, matches the
 block bit for bit in every sector, with each reader demodulated at its own
 offset, the phasors combined through the joint taps, and both equalizers
 adapting from the joint output's error. The SV model follows the same
-rules, but no top-level test of ``ous_2r`` runs acquisition or sets
-LMS_EN yet.
+rules. On ``ous_2r`` only ``nco_handoff`` runs acquisition, with two equal
+readers, and no top-level test sets LMS_EN.
