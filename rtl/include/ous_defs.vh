@@ -43,7 +43,6 @@ localparam integer OUS_PHASE_W = 25;
 localparam integer OUS_ADJ_W = 26;
 localparam integer OUS_ADJ_SAT_W = 20;
 localparam integer OUS_DSTEP_W = 16;
-localparam integer OUS_CARRY_W = 26;
 localparam integer OUS_MU_W = 6;
 localparam [23:0] OUS_STEP_MIN = 24'h4A4925;
 localparam [23:0] OUS_STEP_MAX = 24'hF00000;
