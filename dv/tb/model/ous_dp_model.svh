@@ -62,6 +62,11 @@ class ous_dp_model;
   // Acquisition outcome written to the registers in the last cycle
   bit ev_acq_write;
   bit ev_acq_fail;
+  bit acq_written;
+
+  // m of the hand-off, for ACQ_STEP a cycle after the other fields
+  bit ev_acq_wrap_write;
+  int ev_acq_wrap;
   bit [31:0] ev_acq_step;
   bit [31:0] ev_acq_phase;
   bit [31:0] ev_acq_mag;
@@ -130,6 +135,7 @@ class ous_dp_model;
     cycle_count = 0;
     clear_outputs();
     step = OUS_STEP_RESET;
+    acq_written = 0;
   endfunction
 
   // Record of beat b; beats before the first cycle are empty bubbles
@@ -179,6 +185,8 @@ class ous_dp_model;
     ev_freq_lim = 0;
     ev_acq_write = 0;
     ev_acq_fail = 0;
+    ev_acq_wrap_write = 0;
+    ev_acq_wrap = 0;
     ev_acq_step = '0;
     ev_acq_phase = '0;
     ev_acq_mag = '0;
@@ -267,6 +275,8 @@ class ous_dp_model;
       itp.second_reader(beat, beat_at(c - AtNco - 1), beat_at(c - AtNco + 1), second_at(c - AtNco),
                         second_at(c - AtNco - 1), second_at(c - AtNco + 1));
     ev_freq_lim = beat.nco_freq_lim;
+    ev_acq_wrap_write = acq_written;
+    ev_acq_wrap = (beat.acq_handoff && beat.is_active()) ? beat.nco_wrap : 0;
     step = itp.step[OUS_STEP_W-1:0];
     nco_beat = c - AtNco;
     nco_phase = beat.nco_phase;
@@ -282,6 +292,7 @@ class ous_dp_model;
     beat = beat_at(c - AtAcqOut);
     acq.decide(beat);
     ev_acq_write = acq.ev_write;
+    acq_written = acq.ev_write;
     ev_acq_fail = acq.ev_fail;
     ev_acq_step = acq.ev_step;
     ev_acq_phase = acq.ev_phase;

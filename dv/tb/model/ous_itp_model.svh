@@ -220,14 +220,25 @@ class ous_itp_model;
     q = phase + count * step_used - BeatSpan;
 
     // The adjustment moves the next instant. Moved before the next beat it
-    // is one more instant of this beat; the jump wraps modulo S_a instead.
+    // is one more instant of this beat. The jump does the same where a lane
+    // is free for it, and otherwise skips that baud (m = +1); one so late
+    // that the next beat would hold a single instant repeats a baud (m = -1).
     v = q + adjust;
     extra = 0;
     wrap = 0;
     if (handing_off) begin
-      if (v < 0) wrap = 1;
-      else if (v >= beat.acq_step) wrap = -1;
-      phase_next = v + wrap * beat.acq_step;
+      if (v >= BeatSpan - beat.acq_step) begin
+        wrap = -1;
+        phase_next = v - beat.acq_step;
+      end else if (v >= 0) begin
+        phase_next = v;
+      end else begin
+        if (count <= OUS_SLOTS - 1 &&
+            ((BeatSpan + v) >>> OUS_FRAC_W) > ((phase + (count - 1) * step_used) >>> OUS_FRAC_W))
+          extra = 1;
+        else wrap = 1;
+        phase_next = v + beat.acq_step;
+      end
     end else if (v < 0) begin
       extra = 1;
       phase_next = v + step_used;
@@ -304,7 +315,7 @@ class ous_itp_model;
     step = step_next;
 
     // Zero-phase start on the hand-off; tracking after any release. The
-    // baud index follows the baud that a wrapped jump skipped or repeats.
+    // baud index follows the baud that the jump skipped or repeats.
     if (beat.acq_handoff) begin
       epoch = (epoch + 1) % (1 << OUS_EPOCH_W);
       handoff_beat = beat.index;

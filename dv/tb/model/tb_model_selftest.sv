@@ -529,36 +529,63 @@ module tb_model_selftest;
           "hold: A is 0, no extra instant");
   endfunction
 
-  // The hand-off jump modulo S_a: m = +1, 0 and -1, the baud index adds n + m,
-  // and n stays n_0 even where Q + J is negative
+  // The four rows of the hand-off rule: the jump placed in the next beat
+  // (m = 0), as one more instant of this beat (m = 0), too late for the
+  // next beat (m = -1), and before the next beat with no lane or slot free
+  // for it (m = +1, by the lane of the last instant and by a full beat).
+  // Phases and jumps are in 1/16 sample unless marked.
   function void test_nco_handoff();
     localparam longint Start = (4'b1 << OUS_SF_START) | (4'b1 << OUS_SF_ACTIVE);
+    localparam longint Sixteenth = longint'(1) <<< 18;
     ous_itp_model unit;
     ous_beat beat;
-    longint start_phase[3];
-    longint jump[3];
-    longint estimate;
-    int wrap[3];
+    longint step[6];
+    longint phase[6];
+    longint jump[6];
+    longint next_phase[6];
+    int count[6];
+    int wrap[6];
+    string what[6];
+    int first_index;
     int epoch;
-    estimate = 24'h7F0000;
-    start_phase = '{0, 0, 24'h600000};
-    jump = '{-(longint'(1) <<< 21), longint'(1) <<< 21, 24'h3C0000};
-    wrap = '{1, 0, -1};
-    for (int k = 0; k < 3; k++) begin
-      unit = nco_sector(24'h800000, 1'b0);
+    what = '{"in the next beat", "one more instant (worked example)", "too late, m = -1",
+             "lane taken, m = +1", "beat full, m = +1", "one more instant at 3.33"};
+    step = '{32 * Sixteenth, 32 * Sixteenth, 56 * Sixteenth, 20 * Sixteenth, StepMin, 24'hD51EB8};
+    phase = '{0, 5 * Sixteenth, 8 * Sixteenth, 15 * Sixteenth, 24'h066666, 24'h800000};
+    jump = '{8 * Sixteenth, -8 * Sixteenth, 28 * Sixteenth, -10 * Sixteenth, -(longint'(1) <<< 21),
+             -24'h600000};
+    count = '{4, 5, 3, 6, 7, 3};
+    wrap = '{0, 0, -1, 1, 1, 0};
+    next_phase = '{8 * Sixteenth, 29 * Sixteenth, 20 * Sixteenth, 17 * Sixteenth,
+                   24'h066666 + 7 * StepMin - BeatSpan - (longint'(1) <<< 21) + StepMin,
+                   24'h800000 + 3 * 24'hD51EB8 - BeatSpan - 24'h600000};
+    for (int k = 0; k < 6; k++) begin
+      unit = nco_sector(step[k], 1'b0);
       beat = nco_step_beat(unit, Start);
-      unit.phase = start_phase[k];
+      unit.phase = phase[k];
+      first_index = unit.bidx;
       epoch = unit.epoch;
-      beat = nco_handoff_beat(unit, jump[k], estimate);
-      check(beat.nco_wrap == wrap[k] && !beat.nco_extra && beat.slot_cnt == 4,
-            $sformatf("hand-off: jump %0d from P %0d wraps by %0d with n = n_0 (got m %0d, n %0d)",
-                      jump[k], start_phase[k], wrap[k], beat.nco_wrap, beat.slot_cnt));
-      check(unit.phase == start_phase[k] + jump[k] + wrap[k] * estimate && unit.phase >= 0 &&
-            unit.phase < estimate, $sformatf("hand-off: next phase in [0, S_a) for m = %0d", wrap[k]));
-      check(unit.bidx == 4 + 4 + wrap[k], $sformatf("hand-off: baud index adds n + m for m = %0d", wrap[k]));
-      check(unit.step == estimate && unit.reference == estimate && unit.epoch == (epoch + 1) % 16,
-            "hand-off: S and S_0 take S_a, and the epoch steps");
+      beat = nco_handoff_beat(unit, jump[k], step[k]);
+      check(beat.nco_wrap == wrap[k] && beat.slot_cnt == count[k] && unit.phase == next_phase[k],
+            $sformatf("hand-off %s: m %0d, n %0d, next phase %0d (expected %0d, %0d, %0d)", what[k],
+                      beat.nco_wrap, beat.slot_cnt, unit.phase, wrap[k], count[k], next_phase[k]));
+      check(unit.bidx == first_index + count[k] + wrap[k],
+            $sformatf("hand-off %s: the baud index adds n + m", what[k]));
+      check(unit.step == step[k] && unit.reference == step[k] && unit.epoch == (epoch + 1) % 16,
+            $sformatf("hand-off %s: S and S_0 take S_a, and the epoch steps", what[k]));
+      if (beat.nco_extra)
+        check(beat.slot_instant[count[k]-1] == phase[k] + (count[k] - 1) * step[k] + jump[k],
+              $sformatf("hand-off %s: the extra instant is c_n + J", what[k]));
     end
+
+    // The worked example's extra instant: 7.8125 in lane 7
+    unit = nco_sector(32 * Sixteenth, 1'b0);
+    beat = nco_step_beat(unit, Start);
+    unit.phase = 5 * Sixteenth;
+    beat = nco_handoff_beat(unit, -8 * Sixteenth, 32 * Sixteenth);
+    check(beat.nco_extra && beat.slot_lane[4] == 7 && beat.slot_mu[4] == 52,
+          $sformatf("hand-off: extra instant in lane 7 at mu 52 (lane %0d, mu %0d)", beat.slot_lane[4],
+                    beat.slot_mu[4]));
   endfunction
 
   // Frequency limit around S_0: both directions, with STEP_SAT at once, hold,
