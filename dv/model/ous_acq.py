@@ -224,7 +224,7 @@ class Acquisition:
     def registers(result):
         """ACQ_STEP, ACQ_PHASE and ACQ_MAG as the interface specification lays them out."""
         flags = {"handoff": 1 << 25, "deadline": 1 << 26, "magnitude": 1 << 27, "end": 1 << 28}
-        step = flags.get(result["outcome"], 0)
+        step = flags.get(result["outcome"], 0) | ((result.get("wrap", 0) & 3) << 29)
         if not result["valid"]:
             return step, 0, 0
         step |= (1 << 24) | (result["step"] & 0xFFFFFF)

@@ -265,8 +265,11 @@ class FixedLoop:
             """Instants of the next NCO beat, then its phase and step update.
 
             The adjustment moves the next instant whole: before the next beat
-            it is one more instant of this beat. The hand-off jump wraps
-            modulo S_a instead, and the baud index follows the baud served.
+            it is one more instant of this beat. The hand-off jump does the
+            same where a lane is free for it and otherwise skips that baud
+            (m = +1), and one so late that the next beat would hold a single
+            instant repeats a baud (m = -1). The baud index follows the baud
+            served.
             """
             beat = nco["next"]
             active = beat < end_beat
@@ -285,8 +288,19 @@ class FixedLoop:
             wrap = 0
             if hand:
                 estimate = rescale(self.acquisition["step"], frac)
-                wrap = 1 if value < 0 else (-1 if value >= estimate else 0)
-                nco["phase"] = value + wrap * estimate
+                if value >= eight - estimate:
+                    wrap = -1
+                    nco["phase"] = value - estimate
+                elif value >= 0:
+                    nco["phase"] = value
+                else:
+                    if len(instants) <= 6 and (eight + value) >> frac > instants[-1] >> frac:
+                        instants.append(eight + value)
+                    else:
+                        wrap = 1
+                    nco["phase"] = value + estimate
+                self.acquisition["wrap"] = wrap
+                self.acquisition["aimed"] = 8 * beat + (eight + value) / one
             elif value < 0:
                 instants.append(eight + value)
                 nco["phase"] = value + use

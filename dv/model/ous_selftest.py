@@ -204,9 +204,9 @@ def run(dumps, designs, checks):
         checks.check("timing floor, sector %d" % sid, floor < FLOOR_MAX, "%.4f T RMS read with no error" % floor)
 
     # Acquisition on a clean preamble, where noise cannot hide a sign or scale
-    # slip. The jump is judged where it is aimed, the instant of the first
-    # baud after the hand-off beat had the whole jump been applied, because
-    # the NCO may hold part of it in its carry.
+    # slip. The jump is judged where it is aimed, the moved instant of the
+    # first baud after the hand-off beat's regular instants, because the
+    # NCO can leave that baud out or serve one twice.
     for sid in CLEAN:
         sector = sectors[sid]
         model = of.FloatModel(sector, designs[str(sid)]["delay"])
@@ -217,8 +217,7 @@ def run(dumps, designs, checks):
             checks.check("acquisition on a clean preamble, sector %d" % sid, False, "outcome %s" % decision["outcome"])
             continue
         k = found["handoff_baud"]
-        step = min(max(sector["fields"]["step"], oc.STEP_MIN), oc.STEP_MAX)
-        aimed = run_out["times"][k - 1] + (step + decision["jump"]) / oc.ONE
+        aimed = decision["aimed"]
         j = int(np.argmin(np.abs(model.ideal_time - aimed)))
         period = (model.ideal_time[j + 1] - model.ideal_time[j - 1]) / 2.0
         phase = (aimed - model.ideal_time[j]) / period

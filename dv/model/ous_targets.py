@@ -158,13 +158,18 @@ def analyze(path, designs, source, compare=False, fit=True):
     handoff = om.handoff(model, stamps, steps, epochs, tracking, ACQ_BAUDS)
     result.update(handoff)
 
-    # Where the jump was aimed: the hand-off baud had the whole jump been
-    # applied at once. The NCO holds back in its carry what would put an
-    # instant before the start of its beat.
+    # Where the jump was aimed: the moved instant of the first baud after the
+    # hand-off beat's regular instants, one step and the jump after the last
+    # of them. When the hand-off beat delivered the moved instant itself, it
+    # is the last baud before the new epoch, a step plus the jump after the
+    # one before it.
     if handoff["zero_phase_start"] and handoff["handoff_baud"] > 0:
         jump = run["acquisition"]["jump"] if registers is None else oa.wrap(registers["ACQ_PHASE"], 32)
         zone_step = min(max(sector["fields"]["step"], oc.STEP_MIN), oc.STEP_MAX)
-        aimed = stamps[handoff["handoff_baud"] - 1] / 64.0 + (zone_step + jump) / oc.ONE
+        k = handoff["handoff_baud"]
+        aimed = stamps[k - 1] / 64.0 + (zone_step + jump) / oc.ONE
+        if k > 1 and jump < 0 and (stamps[k - 1] - stamps[k - 2]) * oc.ONE < 64 * zone_step - 2 * oc.ONE:
+            aimed = stamps[k - 1] / 64.0
         result["acq_aimed_phase"] = om.phase_error(model, aimed)[0]
     if not sector["fields"]["bypass"]:
         if registers is not None:
