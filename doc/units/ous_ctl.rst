@@ -134,9 +134,26 @@ in the completion cycle of a clear keeps its bit. ZONE_ERR and COPY_DONE are
 set at the same clock edge as the zone-error flag and the end of the copy.
 ``irq`` is a flop of ``|(STATUS & IRQ_EN)``.
 
+STEP_SAT and FREQ_LIM (bit 10) both come from the NCO as one-cycle pulses
+(``itp_step_sat`` and ``itp_freq_lim``) registered at the end of the NCO
+cycle of the beat, so both read new from ``b + 29`` for the update of ADC
+beat ``b``. One loop update can raise both. IRQ_EN has the same 11 bits as
+STATUS.
+
 SYNC_INDEX and SYNC_TIME are loaded on ``sm_found``, SECTOR_INFO on
 ``pck_close_valid`` and SECTOR_COUNT counts ``pck_tlast_written``, wrapping
 at 16 bits. NCO_STEP reads ``itp_step`` directly.
+
+ACQ_STEP, ACQ_PHASE and ACQ_MAG are written from ``acq_rb_*`` at the end
+of cycle ``t + 26``, with ACQ_STEP [30:29] cleared. The hand-off's ``m``
+reaches the unit from the NCO in the next cycle (``itp_wrap`` with
+``itp_wrap_valid``) and is written to [30:29] at its end, so a read that
+completes in ``t + 28`` sees it. A failure leaves the field at 0.
+
+The staging copy always moves all 32 words of a zone, so zone word 26
+(FREQ_LIM) reaches the datapath like every other field. The NCO takes the
+limit and its enable when its own start beat passes, as it does with the
+zone step, and the control unit knows nothing else about them.
 
 Reset
 -----
@@ -180,3 +197,6 @@ that the copy reads live banks and APB only shadow banks, that a completed
 copy read all 32 words in order from one zone, that ZONE_ACTIVE changes only
 by a commit, and that every start beat carries ``zone_err`` exactly when the
 staging was stale, copying, invalid or of another zone in the rise cycle.
+It also checks that a FREQ_LIM pulse from the NCO is in STATUS in the next
+cycle, and that ACQ_STEP [30:29] is cleared by the acquisition write and
+takes the hand-off's ``m`` in the cycle after it.

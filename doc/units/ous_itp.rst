@@ -19,8 +19,8 @@ cycle after the NCO, when that beat is on ``lad_data``.
 ====== ============================================= ===========================
 cycle  work                                          registered at the end
 ====== ============================================= ===========================
-b+27   NCO recurrence, instants and count ``n``,     ``itp_phase``, ``itp_carry``,
-       step update                                   ``itp_step``, ``itp_cnt_s1``,
+b+27   NCO recurrence, instants and count ``n``,     ``itp_phase``, ``itp_step``,
+       step update                                   ``itp_cnt_s1``,
                                                      ``itp_lane_s1``, ``itp_mu_s1``
 b+28   lane decode, window ``x_-1 .. x_9``           ``itp_c1_s2`` .. ``itp_c3_s2``,
        (with offsets: shift, ``mu + F`` and carry),  ``itp_pow1_s2`` .. ``itp_pow3_s2``,
@@ -38,38 +38,105 @@ is not active, carry 0 in data, lane and mu.
 The NCO recurrence
 ------------------
 
-The recurrence takes the phase ``P`` and carry ``C`` of the previous beat
-and must produce the next ones in the same cycle. We keep it to one
-carry-save level, one carry-propagate add and a select, as follows.
+The recurrence takes the phase ``P`` of the previous beat and must produce
+the next one in the same cycle. Every adjustment lands within the beat it
+reaches or the next one: with ``Q`` the place of the next regular instant
+counted from the start of the next beat, ``V = Q + A`` is the next phase
+when it is not negative, and a negative ``V`` means the moved instant still
+falls in this beat. The beat then delivers it as one more instant, and the
+next phase is ``V + T``. For example, at ``T = 2.0`` with ``P = 0.03`` and
+``A = -0.1``, the regular instants are 0.03, 2.03, 4.03 and 6.03,
+``Q = 0.03`` and ``V = -0.07``. The beat gets a fifth instant at 7.93 (lane
+7, mu 59) and the next beat starts at 1.93.
 
-- The multiples ``k T`` for ``k = 1 .. 8`` are never computed in the loop.
+We keep the work to one carry-save level, one carry-propagate add and a
+select, as follows.
+
+- The multiples ``k T`` for ``k = 1 .. 7`` are never computed in the loop.
   ``S``, ``3S``, ``5S`` and ``7S`` are registers that the step update writes
   together with ``S``, and the even multiples are shifts. The same four
   multiples of the clamped zone step are registered every cycle from
   ``cfg_step``.
 - The instants ``P + k T`` are formed for both steps, so the start decode
-  only picks among finished sums. Their top bits give the count, and the
-  same sums give the lane and mu of every instant.
-- A loop result is checked against the epoch when it arrives, and ``A`` is
-  zeroed then if the check fails. Hold is the only select left in front of
-  the adders.
-- Each candidate ``R_k = P + k T + A + C`` is one carry-save level and one
-  carry-select add. From them we form, for every possible count ``j``,
-  ``V_j = R_j - 8`` and ``W_j = R_(j+1) - 16 + 1/64``, with the constants
-  folded into the carry-save step. ``W_j`` equals ``V_j - U`` with the clamp
-  ``U = 8 - T - 1/64``, because ``R_(j+1) = R_j + T``.
-- The count and the clamp result pick ``P_next`` and ``C_next`` in one step:
-  ``P_next`` is 0, ``U`` or ``V``, and ``C_next`` is ``sat_26(V)``,
-  ``sat_26(W)`` or 0. A start beat or an inactive beat takes
-  ``P_next = c_n - 8`` from its own instants, with ``C_next = 0``.
+  only picks among finished sums. The count ``n_0`` comes from the carry out
+  of each of these adds, which a parallel-prefix tree gives long before the
+  sum, and the same sums give the lane and mu of every regular instant.
+- The adjustment is saturated to ``sat_20`` and checked against the epoch
+  when it arrives, and zeroed if the check fails. The register holds
+  ``A - 8`` samples, so each candidate ``V_j = P + j T - 8 + A`` is one
+  carry-save level and one carry-select add, and its sign comes from a
+  prefix tree on the carry-save pair. Because ``V_j + T = V_(j+1)``, the
+  same candidates cover a negative ``V``.
+- A beat with ``A = 0`` (start, inactive or held) needs no candidate. Its
+  next phase is ``c_(n_0) - 8``, which is the low 25 bits of the instant
+  ``c_(n_0)``. No select stands in front of the adders, and hold acts only
+  in the final pick.
+- The extra instant is ``c_(n_0) + A = 8 + V``, which always lies in lane
+  7. Its mu is bits [21:16] of ``V_(n_0)``, and it takes slot ``n_0``.
 
-The step update runs beside the recurrence. A loop result registers ``dS``
-together with ``3 dS``, ``5 dS`` and ``7 dS``, so the new multiples of ``S``
-are one add each. The clamp tests ``S + dS`` against the limits and, when it
-fires, loads the constant multiples of the limit.
+On the hand-off beat the jump takes the place of ``A``, and from the moved
+instant on the instants are ``S_a`` apart. ``acq_jump`` and ``acq_step``
+arrive a cycle ahead, and on arrival we register ``J - 8``, ``J + S_a - 8``
+and ``J - S_a - 8``, which give the candidates ``V``, ``V + S_a`` and
+``V - S_a`` for every count, and ``J + S_a - 16`` and ``J - 7``, whose
+carry-save sums we only take the signs of. The rows of the rule then
+follow from three signs and the lane of the last regular instant:
 
-The worst NCO path in the full-size synthesis has 189 ps of slack at
-3.0 ns (``make synth``, see the timing page).
+========================================== ========= ============ ======
+case                                       ``n``     ``P_next``   ``m``
+========================================== ========= ============ ======
+``V >= 0`` and ``V + S_a - 8 < 0``         ``n_0``   ``V``        0
+``V + S_a - 8 >= 0``                       ``n_0``   ``V - S_a``  -1
+``V < 0`` and the lane is free             ``n_0+1`` ``V + S_a``  0
+``V < 0`` otherwise                        ``n_0``   ``V + S_a``  +1
+========================================== ========= ============ ======
+
+The moved instant lies at ``8 + V``, in lane 6 or 7 because
+``|J| <= S_a / 2``. It is later than the lane ``L`` of the last regular
+instant when ``L <= 5``, or when ``L = 6`` and ``V >= -1`` (the sign of
+``V + 1``), and never when ``n_0 = 7``. Its lane and mu are bits [24:16]
+of ``V_(n_0)``, as for a loop adjustment. ``m`` rides with the beat
+(``itp_wrap_s1``) to the baud index, and leaves the unit in the NCO cycle
+on ``itp_wrap`` with ``itp_wrap_valid``, so that the register file can
+write it to ACQ_STEP at the end of that cycle.
+
+The hand-off adds 27 carry-save levels beside the 7 of the loop, so the
+phase register has a large fan-out. The worst NCO path is the pick of the
+next phase, with the slack given in the Timing document.
+
+Frequency limit
+~~~~~~~~~~~~~~~
+
+The NCO keeps the tracking reference ``S_0`` and the limit ``L`` beside
+``S``. A start beat loads ``S_0`` with the clamped zone step and takes
+``L`` and its enable from ``cfg_freq_lim`` (zone word FREQ_LIM) with the
+other zone fields, and a hand-off loads ``S_0`` with ``S_a``. A loop update
+forms ``X = S + dS`` and compares it with four bounds: ``S_0 - L``,
+``S_0 + L`` and the legal range. Each compare is the sign of ``S`` plus a
+value registered on arrival, ``dS`` minus the bound, so no compare follows
+an add.
+
+``S_0 - L`` and ``S_0 + L`` are registered in the cycle after a load of
+``S_0`` or ``L``, together with their intersection with the legal range
+and a flag for each that falls outside it. The cycle after that registers
+the multiples 3, 5 and 7 of the two intersected bounds. The first loop
+result after a start or a hand-off reaches the NCO nine beats later, so the
+bounds and their multiples are settled by then. An update below ``S_0 - L``
+or below the legal minimum loads the lower bound with its multiples, and an
+update above either upper bound loads the upper one. FREQ_LIM is raised
+when the limit bounded the update, and STEP_SAT when the legal range did,
+which for a bound at the limit is the flag registered with it.
+
+=================================== ============= ========== ==========
+case                                new ``S``     FREQ_LIM   STEP_SAT
+=================================== ============= ========== ==========
+``X`` within both ranges            ``X``         0          0
+``X < S_0 - L``, bound legal        ``S_0 - L``   1          0
+``X < S_0 - L``, bound below range  minimum       1          1
+``S_0 - L <= X <`` minimum          minimum       0          1
+=================================== ============= ========== ==========
+
+The upper side mirrors these rows.
 
 Timing loop
 -----------
@@ -80,35 +147,38 @@ cycle of beat ``t + 9``. It is applied only if it is valid, its epoch equals
 the epoch of beat ``t + 9``, and beat ``t + 9`` is active, is not a start
 beat and has no hold. The unit does not check that beat ``t`` was tracking
 and had no hold, because ``ous_tl`` raises the valid bit only for such
-beats. A result that is not applied leaves ``A`` and ``dS`` at 0. The carry
-is used on the same beats, so it is dropped on the end beat of a sector and
-starts from 0 in the next one.
+beats. A result that is not applied leaves ``A`` and ``dS`` at 0. Nothing
+of an adjustment outlives the beat after the one it reached, so the end of
+a sector leaves no state behind in the NCO apart from ``S``, ``S_0`` and
+``L``.
 
 The step is updated at the end of the NCO cycle, first match wins:
 
-1. a start beat loads the clamped zone step, also under hold;
+1. a start beat loads the clamped zone step into ``S`` and ``S_0``, also
+   under hold;
 2. hold keeps ``S``;
-3. the hand-off beat loads the acquisition estimate;
-4. an applied loop result gives ``S + dS``, clamped to the legal range;
+3. the hand-off beat loads the acquisition estimate into ``S`` and ``S_0``;
+4. an applied loop result gives ``S + dS`` within the frequency limit and
+   the legal range;
 5. otherwise ``S`` is kept.
 
-``S`` is always in range, so an active beat without a loop result, for which
-the specification adds ``dS = 0``, keeps it too.
+``S`` always lies within both ranges, so an active beat without a loop
+result, for which the specification adds ``dS = 0``, keeps it too.
 
 Acquisition hands off through the same door as a loop result. ``acq_*`` for
 NCO beat ``t`` arrives in cycle ``t + 26``, one cycle ahead of the beat.
 On ``acq_handoff`` the adjustment register takes ``acq_jump`` instead of
-the loop result (there is none before the loop closes), so the jump goes
-through the carry-save candidates, the clamp and the carry like any ``A``.
-The estimate and its multiples 3, 5 and 7 are registered every cycle from
-``acq_step``, which is steady well before the hand-off, so rule 3 loads
-finished multiples. The epoch moves on at the end of the hand-off beat, and
-the epoch test of a loop result arriving in that cycle compares with the
-moved epoch. The NCO also keeps ``P`` of the last start beat on
-``itp_start_phase`` for acquisition. ``itp_step_sat`` is high for
-one cycle after a clamp, including the clamp of a zone step outside the
-range. ``itp_step`` is the ``S`` register itself. A zone-error beat is not a
-start beat here, so it neither loads the step nor moves the epoch.
+the loop result (there is none before the loop closes). The estimate and
+its multiples 3, 5 and 7 are registered every cycle from ``acq_step``,
+which is steady well before the hand-off, so rule 3 loads finished
+multiples. The epoch moves on at the end of the hand-off beat, and the
+epoch test of a loop result arriving in that cycle compares with the moved
+epoch. The NCO also keeps ``P`` of the last start beat on
+``itp_start_phase`` for acquisition. ``itp_step_sat`` and ``itp_freq_lim``
+are high for one cycle after an update that raised them, and
+``itp_step_sat`` also after a start beat whose zone step was clamped. ``itp_step`` is the ``S`` register
+itself. A zone-error beat is not a start beat here, so it neither loads
+the step nor moves the epoch.
 
 Indexes and tracking
 --------------------
@@ -117,7 +187,8 @@ Indexes and tracking
 flag on every start beat (not on a zone-error beat) and captures HANDOFF and BYPASS from
 ``cfg_acq_mode`` when a start beat without zone error is on ``lad_sf``. The
 baud index of a beat is the sum of the counts of the earlier active beats of
-its sector, and the sample index advances by 8 every beat. In bypass mode the
+its sector, plus the ``m`` of a hand-off among them, and the sample index
+advances by 8 every beat. In bypass mode the
 first active beat whose baud index is at least HANDOFF sets the tracking
 flag, which then stays set on every active beat until the next start.
 Without BYPASS the flag is set from the beat after the one that
@@ -193,8 +264,9 @@ three registers to leave with the slots. ``ous_1r`` does not use them.
 Reset
 -----
 
-Reset sets ``S`` to 2.0 (OUS_STEP_RESET) with its multiples and clears
-``P``, ``C``, the epoch, the indexes and every flag and slot register. The
+Reset sets ``S`` and ``S_0`` to 2.0 (OUS_STEP_RESET) with the multiples
+of ``S``, clears ``P``, ``L`` and its enable, the epoch, the indexes and
+every flag and slot register, and sets the bounds to the legal range. The
 registered zone-step multiples and the sample registers stay out of reset
 and follow their inputs through it, so a start beat in the first cycle
 after reset loads the right step.
@@ -217,25 +289,37 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/itp``) drives beats, sector flags, hold and
-zone fields, and plays the part of ``ous_tl``: it sends the loop result of
-beat ``t`` in cycle ``t + 35`` whenever the model marks beat ``t`` tracking
-and without hold, with the model's epoch, unless the test corrupts it. Its
-model (``itp_ref_pkg``) is written from the datapath specification with
-plain integer arithmetic. Every beat we compare the whole slot bus, the
-indexes, epoch, tracking, flags and hold, and every cycle ``P``, ``C``,
-``S``, the epoch and the STEP_SAT pulse. Each test also fails if the case
-it is meant to reach never happened. ``make test-itp`` runs them with fixed
-seeds, two of them from a random register state and two with two banks
-(``tb_ous_itp_two``, offsets at 0).
+zone fields, and plays the part of ``ous_tl`` and ``ous_acq``: it sends the
+loop result of beat ``t`` in cycle ``t + 35`` whenever the model marks beat
+``t`` tracking and without hold, with the model's epoch, unless the test
+corrupts it, and it sends hand-offs and failures a cycle ahead of their
+beat. Its model (``itp_ref_pkg``) is written from the datapath
+specification with plain integer arithmetic. Every beat we compare the
+whole slot bus, the indexes, epoch, tracking, flags and hold, and every
+cycle ``P``, ``S``, ``S_0``, the epoch and the STEP_SAT and FREQ_LIM
+pulses. Each test also fails if the case it is meant to reach never
+happened. ``make test-itp`` runs them with fixed seeds, two of them from a
+random register state and three with two banks (``tb_ous_itp_two``,
+offsets at 0).
 
 ============ ===================================================================
 test         what it reaches
 ============ ===================================================================
 boundary     instants on lane boundaries with zero fraction, and an instant
              exactly at the end of a beat (steps 2, 1.5 and 4/3)
-adj_clamp    adjustments of +8 and -8 samples, clamped both ways with carry,
-             runs of them that saturate the carry, and the carry dropped at
-             the end of a sector
+adj_rule     at steps 8/7 (clamped to OUS_STEP_MIN), 8/6, 8/5, 2, 8/3,
+             OUS_STEP_MIN and OUS_STEP_MAX: adjustments of both signs up to
+             the eighth-sample limit and past it, runs of them at the limit,
+             extra instants at every step and as the seventh slot
+handoff      hand-offs at steps from OUS_STEP_MIN to OUS_STEP_MAX with jumps
+             over [-S_a/2, S_a/2], both ends included, and jumps aimed from
+             the model's phase at each row of the hand-off rule (m = 0, an
+             extra instant, m = +1 and m = -1), acquisition failures, and
+             tracking after each
+freq_lim     the frequency limit reached both ways, also together with the
+             legal range at both ends, under hold, across a change of the
+             loop's increments as a gear shift makes it, around a hand-off
+             estimate, with a zero limit and with the limit disabled
 step_sat     ``S`` driven into both limits, zone steps at, below and above them
 seven        one-beat sectors at the smallest step (7 slots, then an end beat
              with none)
@@ -246,18 +330,33 @@ reset        reset in mid-sector with the gate held high, so the first beat afte
              it is a start beat
 zone_err     zone-error pulses between sectors, which move neither the epoch nor
              the indexes, and loop results dropped after the end of a sector
-random       random sectors, steps, holds, zone errors and loop results
+random       random sectors, steps, limits, hand-offs, holds, zone errors and
+             loop results
 ============ ===================================================================
+
+The NCO has no gears of its own, so ``freq_lim`` stands in for a gear shift
+by changing the size of the increments at a fixed beat, which is all that a
+shift changes for the NCO.
 
 The checker ``ous_itp_chk`` is bound to every instance of the unit and
 asserts:
 
 - the slot count equals the number of instants of the beat on active beats,
-  counted from ``P`` and ``T`` in the checker, every beat has 1 to 7
+  counted from ``P``, ``T`` and ``A`` in the checker, as ``n_0`` or
+  ``n_0 + 1`` and never above 7, every active beat has at least two regular
   instants, and empty slots are 0;
-- the carry is used on every active beat after the start beat, ``A`` and
-  ``C`` are 0 on all other beats, ``P_next + C_next = Q + A + C`` whenever
-  ``V`` fits the carry, and ``P_next`` never exceeds the clamp;
-- ``S`` equals the clamped zone step after a start beat, is unchanged under
-  hold and on beats that are not active, and is always in the legal range;
+- the one-beat rule: ``P_next`` equals ``V`` when ``V >= 0`` and ``V + T``
+  otherwise, so an adjustment has taken full effect by the end of the beat
+  after the one it was meant for;
+- on the hand-off, ``A`` is the jump, ``P_next``, the count and ``m`` follow
+  the row of the hand-off rule, and ``P_next + S_a`` stays below 8 samples;
+- ``A`` is 0 on beats that are not active and under hold, and a loop
+  result's ``A`` is the saturated ``sat_20`` of the result;
+- ``S`` equals the clamped zone step after a start beat and the estimate
+  after a hand-off, is unchanged under hold and on beats that are not
+  active, is always in the legal range, follows rule 4 with its two flags
+  on every loop update, and lies within ``[S_0 - L, S_0 + L]`` after a loop
+  update with the limit enabled;
+- ``S_0`` and ``L`` change only on a start beat and ``S_0`` also on the
+  hand-off;
 - timestamps rise strictly within a sector, modulo 2^22.
