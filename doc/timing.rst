@@ -1,21 +1,23 @@
 Timing
 ======
 
-Both tops meet their 3.0 ns clock at the ASAP7 slow corner after synthesis.
-The figures on this page come from one run of
-``make synth TOPS="ous_1r ous_2r"`` on the full-size designs, with the
-constraints of ``syn/ous.sdc``, which leave a fifth of the cycle to the
-logic outside the ports and take 60 ps of clock uncertainty. The run
-leaves its reports in ``synth/ous_1r`` and ``synth/ous_2r`` under the
-build folder. No endpoint of either top has negative slack.
+``ous_1r`` meets its 3.0 ns clock at the ASAP7 slow corner after
+synthesis, and ``ous_2r`` misses it by 91 ps in the loop filter. The
+figures on this page come from one run of ``make synth`` on the full-size
+designs of both tops, with the constraints of ``syn/ous.sdc``, which leave
+a fifth of the cycle to the logic outside the ports and take 60 ps of clock
+uncertainty. The run leaves its reports in ``synth/ous_1r`` and
+``synth/ous_2r`` under the build folder. No endpoint of ``ous_1r`` has
+negative slack, and every failing endpoint of ``ous_2r`` is an output
+register of the loop filter (below).
 
 ===================== ================================ ================================
 result                ``ous_1r``                       ``ous_2r``
 ===================== ================================ ================================
-worst slack           +189 ps (acquisition, S5)        +50 ps (acquisition, positions)
-total negative slack  0                                0
-cells                 109,134 (17,258 registers)       212,120 (28,522 registers)
-cell area             17,880 um^2                      32,838 um^2
+worst slack           +149 ps (timing detector, S3)    -91 ps (loop filter)
+total negative slack  0                                -2,594 ps
+cells                 112,906 (17,684 registers)       216,105 (28,950 registers)
+cell area             18,467 um^2                      33,425 um^2
 ===================== ================================ ================================
 
 These are synthesis figures. The design has not been through place and
@@ -51,43 +53,42 @@ figures come from the per-unit reports ``timing_<unit>.rpt`` that
 ``make synth`` writes beside ``timing.rpt``, which include the two LMS
 modules on their own.
 
-================ ====================================== ========================================= ====
-unit             start                                  end                                       ps
-================ ====================================== ========================================= ====
-``ous_ctl``      input ``apb_paddr[9]``                 ``u_regs.ctl_rdata_q[0]``                 607
-``ous_fe``       ``fe_gain_digits[0]``                  ``fe_data[8]``                            613
-``ous_fse``      ``fse_hist_s1[17]``                    ``g_lane[1].u_lane.fse_pair_s2[150]``     806
-``ous_fse_lms``  ``fse_lms_mu_s1[2]``                   ``fse_lms_x_neg_s2[8]``                   851
-``ous_acq``      ``u_block.bk_mb_i_s5[1]``              ``u_block.bk_prod_s6[4][30]``             189
-``ous_lad``      ``u_fse.g_lane[5].u_lane.fse_y[9]``    ``g_stage[0].g_data.data[59]``            2518
-``ous_itp``      ``u_lad.g_stage[19].ctrl[4]`` (hold)   ``u_nco.itp_carry[21]``                   239
-``ous_tl``       ``u_ted.tl_tap_sum_s2[16]``            ``u_ted.tl_sum_s3[24]``                   191
-``ous_tl_lms``   ``u_itp.u_seq.itp_sf[3]``              ``tl_err_neg_s1[3]``                      899
-``ous_sm``       ``u_tl.tl_sf[3]``                      ``sm_close_s1``                           794
-``ous_pck``      input ``axis_tready``                  ``u_fifo.u_side_ram.g_flop.rd_data_q[2]`` 1342
-================ ====================================== ========================================= ====
+=============== ===================================== ========================================== ====
+unit            start                                 end                                        ps
+=============== ===================================== ========================================== ====
+``ous_ctl``     ``u_itp.u_nco.itp_phase[2]``          ``u_regs.ctl_rdata_q[29]``                 474
+``ous_fe``      ``fe_gain_digits[14]``                ``fe_data[8]``                             574
+``ous_fse``     ``fse_hist_s1[17]``                   ``g_lane[2].u_lane.fse_pair_s2[150]``      614
+``ous_fse_lms`` ``fse_lms_mu_s1[4]``                  ``fse_lms_x_neg_s2[13]``                   994
+``ous_acq``     ``g_reader[0].u_fse.fse_sf_line[11]`` ``acq_line[1][27]``                        169
+``ous_lad``     ``u_fse.g_lane[1].u_lane.fse_y[9]``   ``g_stage[0].g_data.data[19]``             2476
+``ous_itp``     ``u_nco.itp_phase[2]``                ``u_nco.itp_mu_s1[24]``                    316
+``ous_tl``      ``u_ted.tl_tap_sum_s2[16]``           ``u_ted.tl_sum_s3[24]``                    149
+``ous_tl_lms``  ``u_itp.u_seq.itp_sf[3]``             ``tl_err_neg_s1[0]``                       1015
+``ous_sm``      ``u_tl.tl_sf[3]``                     ``sm_close_s1``                            642
+``ous_pck``     input ``axis_tready``                 ``u_fifo.u_side_ram.g_flop.rd_data_q[16]`` 1276
+=============== ===================================== ========================================== ====
 
 In ``ous_2r`` the per-unit reports give these worst endpoints. The
-interpolator row covers the NCO and both banks. The equalizer rows cover
-both readers, and their worst endpoints lie in reader 0, whose instance
-the names are relative to.
+interpolator row covers the NCO and both banks. The front-end and
+equalizer rows cover both readers, and the reader of each name is given.
 
-================ ========================================= =========================================== ====
-unit             start                                     end                                         ps
-================ ========================================= =========================================== ====
-``ous_ctl``      input ``apb_paddr[8]``                    ``u_regs.ctl_rdata_q[9]``                   765
-``ous_fe``       ``fe_gain_digits[0]``                     ``fe_data[3]``                              664
-``ous_fse``      ``fse_cur_s1[41]``                        ``g_lane[6].u_lane.fse_pair_s2[17]``        817
-``ous_fse_lms``  ``fse_lms_flip``                          ``fse_lms_acc[78]``                         973
-``ous_acq``      ``g_reader[0].u_fse.fse_sf_line[11]``     ``u_demod.dm_pos_next[8][39]``              50
-``ous_lad``      reader 1, ``fse_y[8]`` of lane 7          ``g_stage[0].g_data.data[158]``             2553
-``ous_itp``      ``u_nco.itp_phase[2]``                    ``u_nco.itp_lane_s1[18]``                   189
-``ous_jeq``      ``jeq_digits_q[80]``                      ``jeq_part_s1[262]``                        637
-``ous_tl``       ``u_ted.tl_sum_s3[28]``                   ``u_filter.tl_loop_adj[1]``                 107
-``ous_tl_lms``   ``g_joint.u_jeq.jeq_sf[0]``               ``tl_err_neg_s1[2]``                        786
-``ous_sm``       ``u_tl.tl_sf[3]``                         ``sm_close_s1``                             627
-``ous_pck``      input ``axis_tready``                     ``u_fifo.u_side_ram.g_flop.rd_data_q[6]``   1260
-================ ========================================= =========================================== ====
+=============== ===================================== ============================================== ====
+unit            start                                 end                                            ps
+=============== ===================================== ============================================== ====
+``ous_ctl``     ``u_itp.u_nco.itp_phase[1]``          ``u_regs.ctl_rdata_q[29]``                     283
+``ous_fe``      reader 1, ``fe_gain_digits[0]``       reader 1, ``fe_data[0]``                       688
+``ous_fse``     reader 1, ``fse_cur_s1[2]``           reader 1, ``g_lane[1].u_lane.fse_pair_s2[17]`` 855
+``ous_fse_lms`` reader 1, ``fse_lms_flip``            reader 1, ``fse_lms_acc[108]``                 997
+``ous_acq``     ``g_reader[0].u_fse.fse_sf_line[11]`` ``acq_line[1][35]``                            50
+``ous_lad``     reader 0, ``fse_y[9]`` of lane 3      ``g_stage[0].g_data.data[39]``                 2467
+``ous_itp``     ``u_nco.itp_phase[1]``                ``u_nco.itp_mu_s1[20]``                        105
+``ous_jeq``     ``jeq_digits_q[14]``                  ``jeq_part_s1[310]``                           466
+``ous_tl``      ``u_ted.tl_sum_s3[4]``                ``u_filter.tl_loop_adj[0]``                    -91
+``ous_tl_lms``  ``g_joint.u_jeq.jeq_sf[3]``           ``tl_err_neg_s1[2]``                           1030
+``ous_sm``      ``u_tl.tl_sf[3]``                     ``sm_close_s1``                                565
+``ous_pck``     input ``axis_tready``                 ``u_fifo.u_side_ram.g_flop.rd_data_q[2]``      1260
+=============== ===================================== ============================================== ====
 
 Acquisition
 -----------
@@ -138,12 +139,23 @@ NCO recurrence and the timing loop
 ----------------------------------
 
 The NCO is the only place where a result must be ready for the next beat in
-one cycle. We compute the instants for both the zone step and ``S``, and the
-candidates ``V_j`` and ``W_j`` with carry-select adds, so the start, active
-and count decode only picks among finished sums at the end. The hold flag is
-the one select ahead of the adders, because an adjustment that fails the
-epoch test is already zeroed when it arrives. Its worst path has 239 ps in
-``ous_1r`` and 189 ps in ``ous_2r``.
+one cycle. We compute the instants for both the zone step and ``S``, and
+the candidates ``V_j`` (and on a hand-off ``V_j + S_a`` and ``V_j - S_a``)
+with one carry-save level and a carry-select add each, so the start,
+active, hold and count decode only picks among finished sums at the end.
+No select stands in front of the adders. The count and the signs that
+steer the pick come from parallel-prefix carries rather than from the
+sums, which in this build are mapped as ripple adders and would otherwise
+sit on the select. With the prefix carries the worst NCO endpoint is the
+mu of the extra instant (``itp_mu_s1``), which takes bits [21:16] of the
+chosen sum: 316 ps of slack in ``ous_1r`` and 105 ps in ``ous_2r``. In a
+first build that took the count from the sums, the next phase had 41 ps.
+
+The frequency limit and the hand-off copies of the jump are registered
+when their inputs arrive, a cycle or more ahead, and add nothing to the
+recurrence. The hand-off's ``m`` goes to ACQ_STEP in the NCO's own cycle,
+which makes the register file's read data the new worst ``ous_ctl`` path
+(283 ps in ``ous_2r``).
 
 The loop around it is counted in cycles:
 
@@ -171,3 +183,12 @@ which is why they were rebuilt. The demodulator
 positions and the lag products of acquisition, the timing detector and
 loop filter, and the NCO recurrence have the least margin, so check them
 first after a change.
+
+The loop filter of ``ous_2r`` is such a case now. With the NCO of the
+placement rule, its outputs ``tl_loop_adj`` and ``tl_loop_dstep`` miss the
+clock by up to 91 ps on the path from the detector sum ``tl_sum_s3``,
+although the filter itself did not change. The same path had 107 ps of
+slack in a build of the design just before the NCO change. In this build
+the filter's sum is mapped as a ripple of majority cells. The fix belongs
+in the filter's adders and has not been made, so ``ous_2r`` does not meet
+timing after synthesis at this point (see the known issues).
