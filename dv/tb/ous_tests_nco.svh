@@ -22,7 +22,7 @@
   int longest_up;
   int longest_down;
   int past_step;
-  int wraps[3];
+  int handoff_rows[5];
   int freq_lim_beats;
 
   // STATUS reads in the cycle before and the first cycle of a FREQ_LIM rise
@@ -42,7 +42,7 @@
     longest_up = 0;
     longest_down = 0;
     past_step = 0;
-    wraps = '{0, 0, 0};
+    handoff_rows = '{0, 0, 0, 0, 0};
     freq_lim_beats = 0;
     recording = 1'b1;
     fork
@@ -80,7 +80,7 @@
     if (beat.nco_saturated && beat.nco_adjust > 0) saturated_up++;
     if (beat.nco_saturated && beat.nco_adjust < 0) saturated_down++;
     if (beat.nco_freq_lim) freq_lim_beats++;
-    if (beat.acq_handoff && beat.is_active()) wraps[beat.nco_wrap+1]++;
+    if (beat.acq_handoff && beat.is_active()) handoff_rows[handoff_row(beat.nco_wrap, beat.nco_extra)]++;
     run_up = (beat.loop_applied && beat.nco_adjust > 0) ? run_up + 1 : 0;
     run_down = (beat.loop_applied && beat.nco_adjust < 0) ? run_down + 1 : 0;
     if (run_up > longest_up) longest_up = run_up;
@@ -301,58 +301,81 @@
     return sector;
   endfunction
 
+  // Row of the hand-off rule: 1 the jump lands in the next beat, 2 too late
+  // for it (m = -1), 3 one more instant of this beat, 4 no room (m = +1)
+  function int handoff_row(int wrap, bit extra);
+    if (wrap < 0) return 2;
+    if (wrap > 0) return 4;
+    return extra ? 3 : 1;
+  endfunction
+
+  // The row a planned hand-off falls in, worked out from the rule with the
+  // NCO at phase 0 on the start beat: the next instant Q, the last regular
+  // instant 8 + Q - S and n_0 follow from k'
+  function int planned_row(ous_acq_sector plan, longint step, int lead);
+    longint q;
+    longint v;
+    longint regular;
+    q = plan.handoff_bidx * step - (plan.handoff_beat - lead + 1) * EIGHT;
+    v = q + plan.jump;
+    regular = (EIGHT + q) / step;
+    if (v >= EIGHT - plan.step_estimate) return 2;
+    if (v >= 0) return 1;
+    if (regular <= OUS_SLOTS - 1 && ((EIGHT + v) >>> OUS_FRAC_W) > ((EIGHT + q - step) >>> OUS_FRAC_W))
+      return 3;
+    return 4;
+  endfunction
+
   // ---------------------------------------------------------------------
-  // Hand-off jumps from -T/2 to +T/2, applied modulo S_a. Each sector
-  // follows a reset, so that the NCO starts at phase 0 and the plan is
-  // exact. The settle is searched for a hand-off whose next instant Q lets
-  // the wanted wrap happen, and the reference phase then sets the error.
-  // At a step of 2.0 from phase 0 every Q is 0, so there a jump can wrap
-  // forward only, and the backward wrap is taken at the other steps.
+  // Hand-off jumps from -T/2 to +T/2 and every row of the hand-off rule.
+  // Each sector follows a reset, so that the NCO starts at phase 0 and the
+  // plan is exact. The settle is searched for a hand-off whose next instant
+  // Q puts the jump in the wanted row, and the reference phase then sets
+  // the error. At S = 2.0 from phase 0 every Q is 0, so a jump of -T/2 gives
+  // one more instant there. A repeated baud needs a step above about 3.2,
+  // and at 3.33 from phase 0 every Q lies on a third of a sample, none of
+  // them high enough, so it is taken at 3.75. A skipped baud needs a small
+  // step.
 
   task t_nco_handoff();
-    bit [23:0] steps[3];
+    bit [23:0] steps[4];
     int targets[5];
-    int wanted[5];
+    int wanted[4][5];
     ous_zone_cfg cfg;
     ous_acq_sector plan;
     ous_acq_sector r;
     bit [47:0] made[$];
+    bit [31:0] v;
     longint start_phase;
     longint step;
-    longint q;
-    longint v;
-    longint jump_min;
-    longint jump_max;
-    int predicted;
-    int error;
+    real jump_min;
+    real jump_max;
+    int row;
     int record;
     int lead;
     int beats;
     int sectors;
-    int seen[3];
+    int seen[5];
     bit found;
     real spb;
     real first;
-    steps = '{STEP_200, STEP_333, 24'h500000};
+    steps = '{STEP_200, STEP_333, NCO_STEP_MAX[23:0], STEP_125};
     // Phase errors in 2^-16 baud: -T/2 is the largest positive error
     targets = '{32767, 16384, 0, -16384, -32768};
-    wanted = '{1, 2, 0, 2, 2};
+    wanted = '{'{3, 0, 1, 0, 0}, '{0, -1, 1, -1, 0}, '{0, -1, -1, -1, 2}, '{4, -1, 1, -1, 0}};
     lead = 6;
     beats = 90;
-    jump_min = 0;
-    jump_max = 0;
+    jump_min = 0.0;
+    jump_max = 0.0;
     sectors = 0;
-    seen = '{0, 0, 0};
+    seen = '{0, 0, 0, 0, 0};
     foreach (steps[s]) begin
       spb = step_real(steps[s]);
       first = (0.3 - 0.5) * spb + real'(lead * OUS_LANES);
       while (first > 4.0 * spb) first -= 4.0 * spb;
       preamble_beats(lead + beats + 2, spb, 2.0, first, 22.0, 400, 0, 0.0, made);
-      if (s > 0) wanted[4] = -1;
       foreach (targets[t]) begin
-        // Every jump on the first step, and -T/2, 0 and +T/2 on the others,
-        // to keep the run short
-        if (s > 0 && (t == 1 || t == 3)) continue;
+        if (wanted[s][t] < 0) continue;
         found = 1'b0;
         for (int settle = 8; settle < 48 && !found; settle++) begin
           cfg = acq_zone(steps[s], settle, 96, 2, 3, 200);
@@ -361,14 +384,12 @@
           cfg.acq_ref = 16'((int'(cfg.acq_ref) + plan.phase_error - targets[t]) & 16'hFFFF);
           plan = nco_plan(cfg, made, lead, beats);
           if (plan == null || !plan.handoff || plan.phase_error != targets[t]) continue;
-          q = plan.handoff_bidx * longint'(steps[s]) - (plan.handoff_beat - lead + 1) * EIGHT;
-          v = q + plan.jump;
-          predicted = (v < 0) ? 1 : (v >= plan.step_estimate) ? -1 : 0;
-          found = (wanted[t] == 2) || (predicted == wanted[t]);
+          row = planned_row(plan, longint'(steps[s]), lead);
+          found = (wanted[s][t] == 0) || (row == wanted[s][t]);
         end
         if (!found) begin
-          ous_report::error(name, $sformatf("step %06h: no settle gives a hand-off with m = %0d",
-                                            steps[s], wanted[t]));
+          ous_report::error(name, $sformatf("step %06h: no settle gives a hand-off in row %0d",
+                                            steps[s], wanted[s][t]));
           continue;
         end
 
@@ -390,26 +411,26 @@
         record = (env.sb.dp.acq.sectors.size() > record) ? record : -1;
         r = handoff_record(record, $sformatf("step %06h error %0d", steps[s], targets[t]));
         acq_verdict(1'b0, $sformatf("step %06h error %0d", steps[s], targets[t]));
+        env.regs.read(OUS_REG_ACQ_STEP, v);
         sectors++;
         if (r == null) continue;
         expect_equal(r.phase_error, targets[t], "phase error of the sector");
         expect_equal(r.jump, plan.jump, "jump of the sector against the plan");
-        if (wanted[t] != 2)
-          expect_equal(wraps[wanted[t]+1], 1, $sformatf("step %06h: hand-off with m = %0d",
-                                                          steps[s], wanted[t]));
-        foreach (seen[m]) seen[m] += wraps[m];
-        if (r.jump < jump_min) jump_min = r.jump;
-        if (r.jump > jump_max) jump_max = r.jump;
-        $display("MEASURE nco hand-off: step %06h, jump %0d (%0.3f T), Q %0d, m %0d",
-                 steps[s], r.jump, real'(r.jump) / real'(r.step_estimate), q,
-                 (wraps[0] > 0) ? -1 : (wraps[2] > 0) ? 1 : 0);
+        expect_equal(handoff_rows[row], 1, $sformatf("step %06h: hand-off in row %0d as planned",
+                                                     steps[s], row));
+        foreach (seen[k]) seen[k] += handoff_rows[k];
+        if (real'(r.jump) / real'(r.step_estimate) < jump_min) jump_min = real'(r.jump) / real'(r.step_estimate);
+        if (real'(r.jump) / real'(r.step_estimate) > jump_max) jump_max = real'(r.jump) / real'(r.step_estimate);
+        $display("MEASURE nco hand-off: step %06h, jump %0d (%0.3f T), row %0d, ACQ_STEP %08h",
+                 steps[s], r.jump, real'(r.jump) / real'(r.step_estimate), row, v);
       end
     end
-    expect_equal(sectors, 11, "hand-off sectors run");
-    expect_true(seen[0] > 0 && seen[1] > 0 && seen[2] > 0, $sformatf(
-                "hand-offs with m = -1, 0 and +1: %0d, %0d and %0d", seen[0], seen[1], seen[2]));
-    expect_true(jump_min * 2 <= -longint'(STEP_200) + 64 && jump_max * 2 >= longint'(STEP_200) - 64,
-                "jumps reach -T/2 and +T/2");
+    expect_equal(sectors, 13, "hand-off sectors run");
+    expect_true(seen[1] > 0 && seen[2] > 0 && seen[3] > 0 && seen[4] > 0, $sformatf(
+                "hand-offs in rows 1 to 4 of the rule: %0d, %0d, %0d and %0d", seen[1], seen[2],
+                seen[3], seen[4]));
+    expect_true(jump_min < -0.499 && jump_max > 0.499, $sformatf(
+                "jumps reach -T/2 and +T/2 (%0.4f T to %0.4f T)", jump_min, jump_max));
   endtask
 
   // ---------------------------------------------------------------------
