@@ -111,11 +111,13 @@ N-2   At a step of exactly 8/7 a beat      high     ``OUS_STEP_MIN`` is 65/56 sa
       so an instant moved earlier would             and a beat never holds eight. A zone  the minimum); model self-test
       be an eighth.                                 step of 8/7 is clamped and raises
                                                     STEP_SAT.
-N-3   A hand-off jump applied whole can    high     The jump is applied modulo S_a, so    top-level ``nco_handoff``
-      move the next instant before the              the next beat starts in [0, S_a),     (m = -1, 0 and +1, jumps from
-      next beat or past a whole step, so            and the hand-off beat adds n + m to   -T/2 to +T/2) and
-      the baud index would lose count of            the baud index.                       ``acq_half``; model self-test
-      the written grid.
+N-3   A hand-off jump can move the next    high     The moved instant is one more instant top-level ``nco_handoff``
+      instant before the next beat where            of the hand-off beat where a lane is  (every row of the hand-off
+      no lane is free for it, or so late            free, otherwise that preamble baud is rule, jumps from -T/2 to
+      that the next beat would hold one             skipped (m = +1). A late one starts   +T/2) and ``acq_half``; model
+      instant, so the baud index would              the next beat a step earlier (m =     self-test
+      lose count of the written grid.               -1). The baud index adds n + m, and
+                                                    ACQ_STEP reports m.
 N-4   Nothing but the legal range bounds   medium   A per-zone limit around the step at   top-level ``nco_freq_limit``
       the loop's step, so a run of wrong            the start of tracking, held through   (both ways, gear shift, hold,
       decisions can pull it far from the            gear shifts, coast and a change of    zone switch, FREQ_LIM at its

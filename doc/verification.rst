@@ -333,9 +333,10 @@ acq_asperity   an asperity in mid-preamble at OSR 1.25, 2.0 and 3.33: the blocks
 acq_gap        B = 16, W = 96, L = 3 with hold over block 3 alone: pairs 4-1, 5-2
                and 7-4, seven accepted blocks, hand-off after block 7
 acq_half       a phase error of exactly half a baud at OSR 3.33 and 1.25, and at
-               a step of 3.5 where the jump reaches past S_a and wraps back (the
-               reference phase and settle are chosen from a planning run of the
-               model): the jump is +S_a/2, also in ACQ_PHASE
+               a step of 3.5 where the jump is so late that the next beat starts
+               a step earlier, m = -1 (the reference phase and settle are chosen
+               from a planning run of the model): the jump is +S_a/2, also in
+               ACQ_PHASE
 acq_none       no preamble: failure on the magnitude, ACQ_FAIL, bad TLAST, ``irq``,
                no jump, the NCO keeps the zone step
 acq_short      sectors of 1, 12 and 27 beats end before the hand-off: the failure
@@ -350,10 +351,12 @@ nco_steps      zone steps of 8/7 (clamped to the minimum, with STEP_SAT), the
                an extra instant and runs of three beats or more each way, with a
                smaller loop gain where the first sector gave no extra instant
 nco_handoff    acquisition sectors planned for jumps of -T/2, -T/4, 0, +T/4 and
-               +T/2 at S = 2.0, and -T/2, 0 and +T/2 at 3.33 and 1.25, with the
-               settle chosen so that a jump of -T/2 wraps forward (m = +1) and
-               one of +T/2 wraps back (m = -1); every m must occur, and the baud
-               index follows the baud served
+               +T/2 at S = 2.0, -T/2, 0 and +T/2 at 3.33 and 1.25, and -T/2 and
+               +T/2 at 3.75, with the settle chosen so that every row of the
+               hand-off rule occurs: the jump in the next beat, one more instant
+               of the hand-off beat, a repeated baud (m = -1, at 3.75) and a
+               skipped one (m = +1, at 1.25); each sector must fall in its
+               planned row, and ACQ_STEP carries m
 nco_freq_limit ramps drive the step into the zone's frequency limit upwards and
                downwards, then through a gear shift and four beats of hold while
                limited, a switch to a zone without the limit (where the step
@@ -385,8 +388,10 @@ own accord, which a saturated negative adjustment just cancels, so at that
 step an extra instant needs a smaller pull, and ``nco_steps`` lowers the
 loop gain until it has one. ``nco_handoff`` plans each sector with the
 acquisition model on the beats it will send, from phase 0 after a reset.
-At S = 2.0 from phase 0 every next instant ``Q`` is 0, so there a jump can
-only wrap forward.
+At S = 2.0 from phase 0 every next instant ``Q`` is 0, so there a negative
+jump always gives one more instant, and at 3.33 every ``Q`` lies on a
+third of a sample, none late enough for a repeated baud, which is
+therefore taken at 3.75.
 
 Tests of ous_2r
 ---------------
