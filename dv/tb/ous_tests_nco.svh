@@ -5,15 +5,14 @@
   localparam bit [23:0] STEP_8_6 = 24'h555555;
   localparam bit [23:0] STEP_8_5 = 24'h666666;
   localparam bit [23:0] STEP_8_3 = 24'hAAAAAB;
-  localparam longint EIGHTH = longint'(1) <<< 19;
 
   // Bauds as the model places them, against those the interpolator of the
   // design delivers (the instant monitor bound to it)
   ous_instant_pkg::instant_t model_instants[$];
   bit recording;
+  int recorder;
 
   // Cases the model went through while recording
-  int nco_beats_seen;
   int extra_instants;
   int saturated_up;
   int saturated_down;
@@ -33,7 +32,6 @@
   task record_start();
     ous_instant_pkg::log.delete();
     model_instants.delete();
-    nco_beats_seen = 0;
     extra_instants = 0;
     saturated_up = 0;
     saturated_down = 0;
@@ -45,11 +43,18 @@
     handoff_rows = '{0, 0, 0, 0, 0};
     freq_lim_beats = 0;
     recording = 1'b1;
+    recorder++;
+
+    // A watcher left from an earlier recording stops at its next cycle
     fork
-      while (recording) begin
-        @(posedge env.sys_vif.clk);
-        #0.1;
-        note_cycle();
+      begin
+        int id;
+        id = recorder;
+        while (recording && id == recorder) begin
+          @(posedge env.sys_vif.clk);
+          #0.1;
+          if (recording && id == recorder) note_cycle();
+        end
       end
     join_none
   endtask
@@ -62,7 +67,6 @@
     note_status_read();
     beat = env.sb.dp.find_beat(env.sb.dp.nco_beat);
     if (beat == null) return;
-    nco_beats_seen++;
     if (beat.is_active()) begin
       for (int j = 0; j < int'(beat.slot_cnt); j++) begin
         entry.baud = (beat.bidx + j) % (1 << OUS_BIDX_W);
@@ -451,7 +455,6 @@
 
   // One ramp sector on `zone`, with STATUS read back to back throughout
   task limit_sector(int zone, bit rising, int parity, int hold_beat = -1);
-    bit [47:0] b;
     bit done;
     int beats;
     beats = 90;
@@ -480,8 +483,6 @@
     bit [31:0] v;
     longint limit;
     longint reference;
-    longint highest;
-    longint lowest;
     int before_gear;
     int after_gear;
     int hold_beats;
@@ -509,8 +510,6 @@
     last_status_read = -1;
 
     // Up, then down, on the limited zone
-    highest = 0;
-    lowest = 64'h7FFF_FFFF;
     for (int k = 0; k < 2; k++) begin
       record_start();
       limit_sector(0, k == 0, k);
