@@ -488,14 +488,10 @@ module ous_nco (
 
   reg [OUS_PHASE_W-1:0] itp_phase_next;
   reg [OUS_CNT_W-1:0] itp_count;
-  reg [OUS_LANE_W-1:0] itp_extra_lane;
-  reg [OUS_MU_W-1:0] itp_extra_mu;
 
   always @(*) begin
     itp_phase_next = {OUS_PHASE_W{1'b0}};
     itp_count = {OUS_CNT_W{1'b0}};
-    itp_extra_lane = {OUS_LANE_W{1'b0}};
-    itp_extra_mu = {OUS_MU_W{1'b0}};
     for (j = 1; j < 8; j = j + 1) begin
       itp_phase_next = itp_phase_next |
           ({OUS_PHASE_W{itp_pick_zone[j]}} & itp_inst_z[j][OUS_PHASE_W-1:0]) |
@@ -511,9 +507,6 @@ module ous_nco (
       if ((itp_start ? itp_last_z[j] : itp_last_s[j]) && !itp_extra[j]) begin
         itp_count = itp_count | j[OUS_CNT_W-1:0];
       end
-      itp_extra_lane = itp_extra_lane |
-          ({OUS_LANE_W{itp_extra[j]}} & itp_vsum[j][OUS_PHASE_W-1:OUS_FRAC_W]);
-      itp_extra_mu = itp_extra_mu | ({OUS_MU_W{itp_extra[j]}} & itp_vsum[j][OUS_FRAC_W-1:MU_LSB]);
     end
   end
 
@@ -692,22 +685,25 @@ module ous_nco (
   wire [LANE_BUS_W-1:0] itp_lane_next;
   wire [  MU_BUS_W-1:0] itp_mu_next;
 
+  // Slot k takes the extra instant only when n_0 = k, so its lane and mu
+  // come straight from V_k
   generate
     for (k = 0; k < OUS_SLOTS; k = k + 1) begin : g_slot
-      wire extra;
+      wire [OUS_LANE_W-1:0] extra_lane;
+      wire [  OUS_MU_W-1:0] extra_mu;
 
       if (k > 0) begin : g_extra
-        assign extra = itp_extra[k];
+        assign extra_lane = {OUS_LANE_W{itp_extra[k]}} & itp_vsum[k][OUS_PHASE_W-1:OUS_FRAC_W];
+        assign extra_mu   = {OUS_MU_W{itp_extra[k]}} & itp_vsum[k][OUS_FRAC_W-1:MU_LSB];
       end else begin : g_first
-        assign extra = 1'b0;
+        assign extra_lane = {OUS_LANE_W{1'b0}};
+        assign extra_mu   = {OUS_MU_W{1'b0}};
       end
 
       assign itp_lane_next[k*OUS_LANE_W+:OUS_LANE_W] =
-          ({OUS_LANE_W{itp_inside[k]}} & itp_inst[k][OUS_PHASE_W-1:OUS_FRAC_W]) |
-          ({OUS_LANE_W{extra}} & itp_extra_lane);
+          ({OUS_LANE_W{itp_inside[k]}} & itp_inst[k][OUS_PHASE_W-1:OUS_FRAC_W]) | extra_lane;
       assign itp_mu_next[k*OUS_MU_W+:OUS_MU_W] =
-          ({OUS_MU_W{itp_inside[k]}} & itp_inst[k][OUS_FRAC_W-1:MU_LSB]) |
-          ({OUS_MU_W{extra}} & itp_extra_mu);
+          ({OUS_MU_W{itp_inside[k]}} & itp_inst[k][OUS_FRAC_W-1:MU_LSB]) | extra_mu;
     end
   endgenerate
 
