@@ -75,24 +75,6 @@ sync index exact in 1,603, tracking RMS met in 87. Its loop runs on the
 one-reader gains with a delay of 12 beats instead of 9, which the harness
 has not retuned, and its acquisition targets are not measured.
 
-Failing checks
---------------
-
-================================== ============================================
-check                              reason
-================================== ============================================
-``make synth`` on ous_2r           The loop filter's outputs ``tl_loop_adj``
-                                   and ``tl_loop_dstep`` miss the 3.0 ns clock
-                                   by up to 91 ps (total -2,594 ps) on the
-                                   path from the detector sum. The filter did
-                                   not change, and the path had 107 ps of
-                                   slack before the NCO of the placement rule
-                                   went in. Synthesis now maps its sum as a
-                                   ripple. The fix belongs in the filter's
-                                   adders and has not been made. ous_1r meets
-                                   the clock.
-================================== ============================================
-
 Checks not run
 --------------
 

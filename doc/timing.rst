@@ -1,23 +1,21 @@
 Timing
 ======
 
-``ous_1r`` meets its 3.0 ns clock at the ASAP7 slow corner after
-synthesis, and ``ous_2r`` misses it by 91 ps in the loop filter. The
-figures on this page come from one run of ``make synth`` on the full-size
-designs of both tops, with the constraints of ``syn/ous.sdc``, which leave
-a fifth of the cycle to the logic outside the ports and take 60 ps of clock
-uncertainty. The run leaves its reports in ``synth/ous_1r`` and
-``synth/ous_2r`` under the build folder. No endpoint of ``ous_1r`` has
-negative slack, and every failing endpoint of ``ous_2r`` is an output
-register of the loop filter (below).
+Both tops meet their 3.0 ns clock at the ASAP7 slow corner after synthesis.
+The figures on this page come from one run of ``make synth`` on the
+full-size designs of both tops, with the constraints of ``syn/ous.sdc``,
+which leave a fifth of the cycle to the logic outside the ports and take
+60 ps of clock uncertainty. The run leaves its reports in ``synth/ous_1r``
+and ``synth/ous_2r`` under the build folder. No endpoint of either top has
+negative slack.
 
 ===================== ================================ ================================
 result                ``ous_1r``                       ``ous_2r``
 ===================== ================================ ================================
-worst slack           +149 ps (timing detector, S3)    -91 ps (loop filter)
-total negative slack  0                                -2,594 ps
-cells                 112,906 (17,684 registers)       216,105 (28,950 registers)
-cell area             18,467 um^2                      33,425 um^2
+worst slack           +111 ps (timing detector, S3)    +86 ps (acquisition, CORDIC)
+total negative slack  0                                0
+cells                 112,828 (17,684 registers)       215,926 (28,950 registers)
+cell area             18,451 um^2                      33,413 um^2
 ===================== ================================ ================================
 
 These are synthesis figures. The design has not been through place and
@@ -53,42 +51,42 @@ figures come from the per-unit reports ``timing_<unit>.rpt`` that
 ``make synth`` writes beside ``timing.rpt``, which include the two LMS
 modules on their own.
 
-=============== ===================================== ========================================== ====
-unit            start                                 end                                        ps
-=============== ===================================== ========================================== ====
-``ous_ctl``     ``u_itp.u_nco.itp_phase[2]``          ``u_regs.ctl_rdata_q[29]``                 474
-``ous_fe``      ``fe_gain_digits[14]``                ``fe_data[8]``                             574
-``ous_fse``     ``fse_hist_s1[17]``                   ``g_lane[2].u_lane.fse_pair_s2[150]``      614
-``ous_fse_lms`` ``fse_lms_mu_s1[4]``                  ``fse_lms_x_neg_s2[13]``                   994
-``ous_acq``     ``g_reader[0].u_fse.fse_sf_line[11]`` ``acq_line[1][27]``                        169
-``ous_lad``     ``u_fse.g_lane[1].u_lane.fse_y[9]``   ``g_stage[0].g_data.data[19]``             2476
-``ous_itp``     ``u_nco.itp_phase[2]``                ``u_nco.itp_mu_s1[24]``                    316
-``ous_tl``      ``u_ted.tl_tap_sum_s2[16]``           ``u_ted.tl_sum_s3[24]``                    149
-``ous_tl_lms``  ``u_itp.u_seq.itp_sf[3]``             ``tl_err_neg_s1[0]``                       1015
-``ous_sm``      ``u_tl.tl_sf[3]``                     ``sm_close_s1``                            642
-``ous_pck``     input ``axis_tready``                 ``u_fifo.u_side_ram.g_flop.rd_data_q[16]`` 1276
-=============== ===================================== ========================================== ====
+=============== =================================== ========================================== ====
+unit            start                               end                                        ps
+=============== =================================== ========================================== ====
+``ous_ctl``     ``u_itp.u_nco.itp_phase[0]``        ``u_regs.ctl_rdata_q[30]``                 312
+``ous_fe``      ``fe_gain_digits[0]``               ``fe_data[56]``                            546
+``ous_fse``     ``fse_hist_s1[17]``                 ``g_lane[2].u_lane.fse_pair_s2[150]``      614
+``ous_fse_lms`` ``fse_lms_mu_s1[2]``                ``fse_lms_x_neg_s2[14]``                   925
+``ous_acq``     ``u_cordic_lag.g_stage[0].x[3]``    ``u_cordic_lag.g_stage[1].z[15]``          149
+``ous_lad``     ``u_fse.g_lane[2].u_lane.fse_y[9]`` ``g_stage[0].g_data.data[29]``             2490
+``ous_itp``     ``u_nco.itp_phase[1]``              ``u_nco.itp_cnt_s1[1]``                    337
+``ous_tl``      ``u_ted.tl_tap_sum_s2[16]``         ``u_ted.tl_sum_s3[23]``                    111
+``ous_tl_lms``  ``u_itp.u_seq.itp_sf[3]``           ``tl_err_neg_s1[2]``                       933
+``ous_sm``      ``u_tl.tl_sf[3]``                   ``sm_close_s1``                            735
+``ous_pck``     input ``axis_tready``               ``u_fifo.u_side_ram.g_flop.rd_data_q[15]`` 1311
+=============== =================================== ========================================== ====
 
 In ``ous_2r`` the per-unit reports give these worst endpoints. The
 interpolator row covers the NCO and both banks. The front-end and
 equalizer rows cover both readers, and the reader of each name is given.
 
-=============== ===================================== ============================================== ====
-unit            start                                 end                                            ps
-=============== ===================================== ============================================== ====
-``ous_ctl``     ``u_itp.u_nco.itp_phase[1]``          ``u_regs.ctl_rdata_q[29]``                     283
-``ous_fe``      reader 1, ``fe_gain_digits[0]``       reader 1, ``fe_data[0]``                       688
-``ous_fse``     reader 1, ``fse_cur_s1[2]``           reader 1, ``g_lane[1].u_lane.fse_pair_s2[17]`` 855
-``ous_fse_lms`` reader 1, ``fse_lms_flip``            reader 1, ``fse_lms_acc[108]``                 997
-``ous_acq``     ``g_reader[0].u_fse.fse_sf_line[11]`` ``acq_line[1][35]``                            50
-``ous_lad``     reader 0, ``fse_y[9]`` of lane 3      ``g_stage[0].g_data.data[39]``                 2467
-``ous_itp``     ``u_nco.itp_phase[1]``                ``u_nco.itp_mu_s1[20]``                        105
-``ous_jeq``     ``jeq_digits_q[14]``                  ``jeq_part_s1[310]``                           466
-``ous_tl``      ``u_ted.tl_sum_s3[4]``                ``u_filter.tl_loop_adj[0]``                    -91
-``ous_tl_lms``  ``g_joint.u_jeq.jeq_sf[3]``           ``tl_err_neg_s1[2]``                           1030
-``ous_sm``      ``u_tl.tl_sf[3]``                     ``sm_close_s1``                                565
-``ous_pck``     input ``axis_tready``                 ``u_fifo.u_side_ram.g_flop.rd_data_q[2]``      1260
-=============== ===================================== ============================================== ====
+=============== ================================== ============================================== ====
+unit            start                              end                                            ps
+=============== ================================== ============================================== ====
+``ous_ctl``     ``u_itp.u_nco.itp_phase[5]``       ``u_regs.ctl_rdata_q[29]``                     351
+``ous_fe``      reader 0, ``fe_gain_digits[0]``    reader 0, ``fe_data[0]``                       688
+``ous_fse``     reader 1, ``fse_cur_s1[2]``        reader 1, ``g_lane[1].u_lane.fse_pair_s2[17]`` 769
+``ous_fse_lms`` reader 0, ``fse_lms_flip``         reader 0, ``fse_lms_acc[126]``                 986
+``ous_acq``     ``u_cordic_lag.g_stage[2].x[7]``   ``u_cordic_lag.g_stage[3].z[15]``              86
+``ous_lad``     reader 0, ``fse_y[9]`` of lane 3   ``g_stage[0].g_data.data[39]``                 2490
+``ous_itp``     reader 1, ``g_offset.offset_q[6]`` reader 1, lane 4, ``u_farrow.itp_c3_s2[11]``   185
+``ous_jeq``     ``jeq_digits_q[14]``               ``jeq_part_s1[262]``                           696
+``ous_tl``      ``u_ted.tl_tap_sum_s2[16]``        ``u_ted.tl_sum_s3[22]``                        97
+``ous_tl_lms``  ``g_joint.u_jeq.jeq_sf[3]``        ``tl_err_neg_s1[0]``                           980
+``ous_sm``      ``u_tl.tl_sf[3]``                  ``sm_close_s1``                                562
+``ous_pck``     input ``axis_tready``              ``u_fifo.pck_bypass_side_q[16]``               1038
+=============== ================================== ============================================== ====
 
 Acquisition
 -----------
@@ -145,17 +143,18 @@ with one carry-save level and a carry-select add each, so the start,
 active, hold and count decode only picks among finished sums at the end.
 No select stands in front of the adders. The count and the signs that
 steer the pick come from parallel-prefix carries rather than from the
-sums, which in this build are mapped as ripple adders and would otherwise
-sit on the select. With the prefix carries the worst NCO endpoint is the
-mu of the extra instant (``itp_mu_s1``), which takes bits [21:16] of the
-chosen sum: 316 ps of slack in ``ous_1r`` and 105 ps in ``ous_2r``. In a
-first build that took the count from the sums, the next phase had 41 ps.
+sums, which synthesis maps as ripple adders and which would otherwise sit
+on the select. In a first build that took the count from the sums, the
+next phase had only 41 ps in ``ous_1r``. With the prefix carries the
+worst NCO endpoint is the count ``itp_cnt_s1`` with 337 ps in ``ous_1r``.
+In ``ous_2r`` the unit's worst endpoint lies in a Farrow bank (185 ps),
+so every NCO path there has more.
 
 The frequency limit and the hand-off copies of the jump are registered
 when their inputs arrive, a cycle or more ahead, and add nothing to the
 recurrence. The hand-off's ``m`` goes to ACQ_STEP in the NCO's own cycle,
-which makes the register file's read data the new worst ``ous_ctl`` path
-(283 ps in ``ous_2r``).
+which makes the register file's read data the worst ``ous_ctl`` path
+(312 ps in ``ous_1r``).
 
 The loop around it is counted in cycles:
 
@@ -184,11 +183,11 @@ positions and the lag products of acquisition, the timing detector and
 loop filter, and the NCO recurrence have the least margin, so check them
 first after a change.
 
-The loop filter of ``ous_2r`` is such a case now. With the NCO of the
-placement rule, its outputs ``tl_loop_adj`` and ``tl_loop_dstep`` miss the
-clock by up to 91 ps on the path from the detector sum ``tl_sum_s3``,
-although the filter itself did not change. The same path had 107 ps of
-slack in a build of the design just before the NCO change. In this build
-the filter's sum is mapped as a ripple of majority cells. The fix belongs
-in the filter's adders and has not been made, so ``ous_2r`` does not meet
-timing after synthesis at this point (see the known issues).
+The loop filter of ``ous_2r`` gave one more such case. In the build
+before the last change to the NCO, which only moved the select of the
+extra instant's lane and mu, its outputs ``tl_loop_adj`` and
+``tl_loop_dstep`` missed the clock by up to 91 ps on the path from the
+detector sum, with the filter's sum mapped as a ripple of majority cells.
+The filter itself did not change, and the build above gives it positive
+slack again (the worst ``ous_tl`` endpoint is now the detector's S3 with
+97 ps).
