@@ -536,10 +536,11 @@ module ous_nco (
     end
   end
 
-  // The bounds S_0 - L and S_0 + L are taken into the legal range one
-  // cycle later and their multiples one more cycle later. The first loop
-  // result after a start or a hand-off reaches the NCO nine beats later,
-  // so both are settled long before any update reads them.
+  // S_0 - L and S_0 + L are registered a cycle after a load, the bounds
+  // taken into the legal range a cycle later and their multiples a cycle
+  // after that. The first loop result after a start or a hand-off reaches
+  // the NCO nine beats later, so all of them are settled long before any
+  // update reads them.
   wire [LIMIT_W-1:0] itp_ref_wide = {1'b0, itp_ref_step};
   wire [LIMIT_W-1:0] itp_limit_wide = {{(LIMIT_W - OUS_ZF_FLIM_W) {1'b0}}, itp_limit};
   wire itp_ref_low_under = itp_ref_low < LIMIT_MIN;

@@ -117,9 +117,9 @@ value registered on arrival, ``dS`` minus the bound, so no compare follows
 an add.
 
 ``S_0 - L`` and ``S_0 + L`` are registered in the cycle after a load of
-``S_0`` or ``L``, together with their intersection with the legal range
-and a flag for each that falls outside it. The cycle after that registers
-the multiples 3, 5 and 7 of the two intersected bounds. The first loop
+``S_0`` or ``L``. The next cycle registers their intersection with the
+legal range, with a flag for each that falls outside it, and the cycle
+after that the multiples 3, 5 and 7 of the two intersected bounds. The first loop
 result after a start or a hand-off reaches the NCO nine beats later, so the
 bounds and their multiples are settled by then. An update below ``S_0 - L``
 or below the legal minimum loads the lower bound with its multiples, and an
