@@ -37,6 +37,9 @@ which measures line coverage. It contains:
   channel's PW50 and rate;
 - a scoreboard that compares every stream beat (TDATA, TUSER, TKEEP, TLAST),
   every register read and PSLVERR, and status and ``irq``;
+- the instant monitor of the target bench, bound to ``ous_itp``, through
+  which the NCO tests compare the baud index, sample index, lane, mu and
+  epoch of every baud with the model;
 - a cycle watchdog that fails a test that hangs.
 
 A NumPy floating-point model (dv/model) with ideal band-limited
@@ -67,9 +70,8 @@ take the rounded mean of both readers on ``ous_2r`` (joint centre taps of
 second copies it, so every ous_1r test checks both banks on ``ous_2r``.
 The datapath model also runs acquisition and LMS with two readers, and the
 tests of ``ous_2r`` below check both against it. The readback zones of the
-ous_1r tests stay in acquisition bypass with LMS off on ``ous_2r``, because
-random sectors fail acquisition now and then, and a failure on ``ous_2r``
-does not mark its sector bad (see the known issues).
+ous_1r tests stay in acquisition bypass with LMS off on ``ous_2r``, so that
+those tests keep the sectors they were written for.
 
 Bound checkers (dv/sva) carry the invariants as concurrent assertions:
 one slot per NCO instant, phase continuity except at an epoch change, the
@@ -111,18 +113,18 @@ Test suites
 ==================== ============================== =================================================
 make target          what runs                      checks
 ==================== ============================== =================================================
-``test-top``         46 top-level runs of ous_1r    every stream beat, register read and status bit
+``test-top``         49 top-level runs of ous_1r    every stream beat, register read and status bit
                      on fixed seeds, two of them    against the models, with the bound checkers on
                      from a random register state
 ``test-top-vlt``     the same runs under Verilator  as above, with line coverage
 ``coverage``         ``test-top-vlt`` and a         at least 90% of the RTL's line and branch
                      summary of its coverage        points (93.8% and 98.0% in the last run)
-``test-itp``         16 unit runs of ous_itp        every slot, lane, mu, index, epoch, P, C and S
+``test-itp``         16 unit runs of ous_itp        every slot, lane, mu, index, epoch, P and S
                                                     against an independent model
 ``test-pck``         22 unit runs of ous_pck        every stream beat and event against an
                                                     independent model
-``test-top-2r``      24 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
-                     its own tests, eleven ous_1r
+``test-top-2r``      28 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
+                     its own tests, 15 ous_1r
                      tests and one run from a
                      random register state
 ``test-top-2r-full`` 43 runs of ous_2r: those of    as above (not in CI)
@@ -297,7 +299,10 @@ status_timing  every register with an internal event read back to back around
                its update, with the reads shifted a cycle against the events,
                until each was read in the cycle before and in the first cycle of
                an update
-phase_clamp    the phase clamp at S = 3.33 with a large positive adjustment
+phase_clamp    a readback sector at S = 3.33 whose loop asks for far more than 1/8
+               sample a beat: adjustments saturated both ways, an extra instant, a
+               first instant past T, two to seven instants in every beat, and every
+               baud's instant equal to the model's
 loop_latency   interpolator output to NCO and NCO to NCO latencies, measured
 hold           asperity and dropout holds in tracking
 step_sat       the step register driven into both limits
@@ -333,9 +338,10 @@ acq_asperity   an asperity in mid-preamble at OSR 1.25, 2.0 and 3.33: the blocks
 acq_gap        B = 16, W = 96, L = 3 with hold over block 3 alone: pairs 4-1, 5-2
                and 7-4, seven accepted blocks, hand-off after block 7
 acq_half       a phase error of exactly half a baud at OSR 3.33 and 1.25, and at
-               a step of 3.5 where the jump meets the NCO's clamp and part of it
-               carries (the reference phase and settle are chosen from a planning
-               run of the model): the jump is +S_a/2, also in ACQ_PHASE
+               a step of 3.5 where the jump is so late that the next beat starts
+               a step earlier, m = -1 (the reference phase and settle are chosen
+               from a planning run of the model): the jump is +S_a/2, also in
+               ACQ_PHASE
 acq_none       no preamble: failure on the magnitude, ACQ_FAIL, bad TLAST, ``irq``,
                no jump, the NCO keeps the zone step
 acq_short      sectors of 1, 12 and 27 beats end before the hand-off: the failure
@@ -348,6 +354,23 @@ acq_timing     ACQ_STEP, ACQ_PHASE and ACQ_MAG read back to back through eight
                hand-offs each, in two zones whose outcomes differ, with the reads
                shifted a cycle at a time: each register must have been read in
                the cycle before its write and in the first cycle after it
+nco_steps      zone steps of 8/7 (clamped to the minimum, with STEP_SAT), the
+               minimum 65/56, 8/6, 8/5, 2, 8/3 and 3.75 under a sawtooth that
+               makes runs of saturated adjustments both ways; each step must give
+               an extra instant and runs of three beats or more each way, with a
+               smaller loop gain where the first sector gave no extra instant
+nco_handoff    acquisition sectors planned for jumps of -T/2, -T/4, 0, +T/4 and
+               +T/2 at S = 2.0, -T/2, 0 and +T/2 at 3.33 and 1.25, and -T/2 and
+               +T/2 at 3.75, with the settle chosen so that every row of the
+               hand-off rule occurs: the jump in the next beat, one more instant
+               of the hand-off beat, a repeated baud (m = -1, at 3.75) and a
+               skipped one (m = +1, at 1.25); each sector must fall in its
+               planned row, and ACQ_STEP carries m
+nco_freq_limit ramps drive the step into the zone's frequency limit upwards and
+               downwards, then through a gear shift and four beats of hold while
+               limited, a switch to a zone without the limit (where the step
+               passes it) and back; FREQ_LIM is read in the cycle before and the
+               first cycle of its rise
 ============== ===================================================================
 
 The output SNR of ``lms_pw50`` is measured on the channel's written bits:
@@ -365,6 +388,19 @@ the hold and gap cases are worked out in the test from the acquisition
 rules, apart from the model. On ``ous_1r`` every other top-level test runs
 its readback zones in acquisition mode, except osr200, phase_clamp and the
 tests on transparent zones, which keep acquisition bypass.
+
+The NCO tests compare, besides the stream and the registers, every baud
+that ``ous_itp`` delivers (baud index, sample index, lane, mu and epoch)
+with the model, and each fails when its case never came up. Near the
+smallest step the next instant moves on by about 1/8 sample a beat of its
+own accord, which a saturated negative adjustment just cancels, so at that
+step an extra instant needs a smaller pull, and ``nco_steps`` lowers the
+loop gain until it has one. ``nco_handoff`` plans each sector with the
+acquisition model on the beats it will send, from phase 0 after a reset.
+At S = 2.0 from phase 0 every next instant ``Q`` is 0, so there a negative
+jump always gives one more instant, and at 3.33 every ``Q`` lies on a
+third of a sample, none late enough for a repeated baud, which is
+therefore taken at 3.75.
 
 Tests of ous_2r
 ---------------
@@ -439,7 +475,8 @@ The ous_1r tests that ``test-top-2r`` runs on ``ous_2r`` are ``regs``,
 ``zero_phase``, ``seven``, ``osr125``, ``osr333``, ``phase_clamp``,
 ``loop_latency`` (which expects 12 beats from NCO to NCO and 8 cycles from
 interpolator output to NCO), ``hold``, ``random``, ``reset_mid``,
-``acq_timing`` and ``random_init``.
+``acq_timing``, ``nco_steps``, ``nco_handoff``, ``nco_freq_limit`` and
+``random_init``. ``test-top-2r-full`` adds the rest.
 
 Acquisition unit bench
 ----------------------
@@ -530,10 +567,7 @@ block bit for bit in every sector, with each reader demodulated at its own
 offset, the phasors combined through the joint taps, and both equalizers
 adapting from the joint output's error. The SV model follows the same
 rules, and the ``ous_2r`` tests ``acq_2r``, ``acq_asperity_2r``,
-``acq_fail_2r``, ``lms_hold_2r``, ``lms_snap_2r`` and ``zone_switch_2r``
-compare the block with it. In ``make test-top-2r`` the stream, every
-register read and both readers' tap snapshots agreed with the model in all
-of them, except for the bad flag and SECTOR_INFO of the sectors whose
-acquisition failed. ``acq_fail_2r`` therefore fails, and ``lms_hold_2r``
-fails too, because a bound checker holds the taps for the one-reader LMS
-delay on ``ous_2r`` (see the known issues).
+``acq_fail_2r``, ``lms_hold_2r``, ``lms_snap_2r``, ``zone_switch_2r`` and
+``nco_handoff`` compare the block with it. In ``make test-top-2r`` the
+stream, every register read and both readers' tap snapshots agree with the
+model in all of them.

@@ -55,12 +55,18 @@ class ous_dp_model;
   bit ev_miss;
   bit ev_hold;
   bit ev_step_sat;
+  bit ev_freq_lim;
   bit ev_lms;
   bit [23:0] step;
 
   // Acquisition outcome written to the registers in the last cycle
   bit ev_acq_write;
   bit ev_acq_fail;
+  bit acq_written;
+
+  // m of the hand-off, for ACQ_STEP a cycle after the other fields
+  bit ev_acq_wrap_write;
+  int ev_acq_wrap;
   bit [31:0] ev_acq_step;
   bit [31:0] ev_acq_phase;
   bit [31:0] ev_acq_mag;
@@ -84,8 +90,10 @@ class ous_dp_model;
   longint nco_step;
   longint nco_adjust;
   longint nco_dstep;
-  longint nco_carry;
   bit nco_loop_applied;
+  bit nco_saturated;
+  bit nco_extra;
+  int nco_wrap;
 
   function new(int readers = 1);
     this.readers = readers;
@@ -127,6 +135,7 @@ class ous_dp_model;
     cycle_count = 0;
     clear_outputs();
     step = OUS_STEP_RESET;
+    acq_written = 0;
   endfunction
 
   // Record of beat b; beats before the first cycle are empty bubbles
@@ -173,8 +182,11 @@ class ous_dp_model;
     ev_miss = 0;
     ev_hold = 0;
     ev_step_sat = 0;
+    ev_freq_lim = 0;
     ev_acq_write = 0;
     ev_acq_fail = 0;
+    ev_acq_wrap_write = 0;
+    ev_acq_wrap = 0;
     ev_acq_step = '0;
     ev_acq_phase = '0;
     ev_acq_mag = '0;
@@ -183,8 +195,10 @@ class ous_dp_model;
     nco_step = 0;
     nco_adjust = 0;
     nco_dstep = 0;
-    nco_carry = 0;
     nco_loop_applied = 0;
+    nco_saturated = 0;
+    nco_extra = 0;
+    nco_wrap = 0;
   endfunction
 
   function void cycle(bit [47:0] adc, bit [3:0] sf, bit [31:0] stage[32], bit [31:0] sync_pattern,
@@ -260,19 +274,25 @@ class ous_dp_model;
     if (readers > 1)
       itp.second_reader(beat, beat_at(c - AtNco - 1), beat_at(c - AtNco + 1), second_at(c - AtNco),
                         second_at(c - AtNco - 1), second_at(c - AtNco + 1));
+    ev_freq_lim = beat.nco_freq_lim;
+    ev_acq_wrap_write = acq_written;
+    ev_acq_wrap = (beat.acq_handoff && beat.is_active()) ? beat.nco_wrap : 0;
     step = itp.step[OUS_STEP_W-1:0];
     nco_beat = c - AtNco;
     nco_phase = beat.nco_phase;
     nco_step = beat.nco_step_used;
     nco_adjust = beat.nco_adjust;
     nco_dstep = beat.nco_dstep;
-    nco_carry = beat.nco_carry;
     nco_loop_applied = beat.loop_applied;
+    nco_saturated = beat.nco_saturated;
+    nco_extra = beat.nco_extra;
+    nco_wrap = beat.nco_wrap;
 
     // Acquisition decision for the NCO beat of the next cycle
     beat = beat_at(c - AtAcqOut);
     acq.decide(beat);
     ev_acq_write = acq.ev_write;
+    acq_written = acq.ev_write;
     ev_acq_fail = acq.ev_fail;
     ev_acq_step = acq.ev_step;
     ev_acq_phase = acq.ev_phase;
