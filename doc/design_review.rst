@@ -67,12 +67,13 @@ DR-9  A loop delay of 12 cycles limited    high     Select-and-add detector, the
       gear-0 gain and left 3 to 4% T of             adjustment added inside the NCO       measures NCO to NCO 9 cycles
       timing error.                                 recurrence, two-stage Farrow: 9       and interpolator output to
                                                     cycles NCO to NCO.                    NCO 5 cycles
-DR-10 A jump of +1.6 samples at S = 3.33   medium   The adjustment is clamped so the      top-level ``phase_clamp``;
-      left a beat with one instant, so              next beat starts below 8 - S - 1/64,  itp unit ``adj_clamp``;
-      the joint equalizer of ous_2r, with           and the rest carries on. Every        ous_2r ``lookahead`` (joint
-      one beat of look-ahead, lacked                active beat has two instants, so      taps at m = -2 and +2) and
-      z[k+2] for the last baud of the               one beat of look-ahead is enough.     ``phase_clamp`` on ous_2r
-      previous beat.
+DR-10 A jump of +1.6 samples at S = 3.33   medium   Loop adjustments saturate at 1/8      top-level ``phase_clamp``
+      left a beat with one instant, so              sample, and a hand-off that would     and ``nco_handoff``; itp
+      the joint equalizer of ous_2r, with           leave the next beat one instant       unit ``adj_rule`` and
+      one beat of look-ahead, lacked                starts it a step earlier (the NCO     ``handoff``; ous_2r
+      z[k+2] for the last baud of the               placement rule below). Every active   ``lookahead`` (joint taps at
+      previous beat.                                beat has two instants, so one beat    m = -2 and +2) and
+                                                    of look-ahead is enough.              ``phase_clamp`` on ous_2r
 ===== ==================================== ======== ===================================== ==============================
 
 Second review
@@ -135,6 +136,40 @@ N-4   Nothing but the legal range bounds   medium   A per-zone limit around the 
                                                     status bit.
 ===== ==================================== ======== ===================================== ==============================
 
+Review of the NCO placement rule
+--------------------------------
+
+The rule above was reviewed before its RTL was written by a reader who had
+only the requirements and the changed specification. The first version of
+the hand-off took the jump modulo ``S_a`` in every case.
+
+===== ==================================== ======== ===================================== ==============================
+case  failing case                         severity fix                                   covered by
+===== ==================================== ======== ===================================== ==============================
+NR-1  At S_z = S_a = 2.0 with P = 0.3 and  high     Four hand-off rows. The moved         top-level ``nco_handoff``
+      a jump of -0.5 sample, V = -0.2 and           instant becomes one more instant of   (each row, jumps from -T/2 to
+      the modulo skipped a baud that a              the hand-off beat where a lane is     +T/2, the index and sample of
+      free lane could have taken. With              free, a repeat (m = -1) happens only  every baud against the model,
+      S_a 0.25 % below S_z, Q close to              when the next beat would otherwise    m in ACQ_STEP); itp unit
+      S_z and no jump, V >= S_a and the             hold one instant, and ACQ_STEP        ``handoff``
+      modulo repeated a baud 0.005                  [30:29] reports ``m``.
+      sample apart. One sector in four
+      would have skipped or repeated a
+      baud, and software could not tell.
+NR-2  After a skipped or repeated baud,    medium   Baud ``k`` of the slicer, detector,   top-level ``nco_handoff`` on
+      "baud k" of the slicer, detector              joint equalizer and LMS is the k-th   both tops (the joint stream
+      and joint equalizer could mean the            delivered sample. The baud index      and stream beats against the
+      written grid or the delivered                 counts the written grid. The sync     model); ``acq_2r``
+      samples, and the sync window's                window closes after the beat whose
+      close could fall a beat apart.                first index plus its count reaches
+                                                    its end.
+NR-3  The acquisition text still named     low      The jump is aimed at ``k'`` and the   top-level ``acq_latency``
+      ``k' = k(t + 1)`` as the first baud           first baud served is ``k' + m``. At   (hand-off by baud 120 at OSR
+      served, and at OSR 1.25 a skip puts           OSR 1.25 that is baud 120 at most,    1.25, 2.0 and 3.33)
+      the first baud served at 120 with             which the text now states.
+      no margin.
+===== ==================================== ======== ===================================== ==============================
+
 Findings during the build
 -------------------------
 
@@ -182,10 +217,15 @@ Sign-sign LMS was not built.              Built as specified (datapath          
                                                                                    ``lms_regs``;
                                                                                    ous_2r
                                                                                    ``lms_snap_2r``
-                                                                                   and ``lms_hold_2r``
-                                                                                   (fails, see the
-                                                                                   known issues);
+                                                                                   and ``lms_hold_2r``;
                                                                                    ``make targets-lms``
+On ous_2r an acquisition failure set       The failure's bad flag waits the joint   ous_2r
+ACQ_FAIL but left its sector good,        equalizer's 3 cycles more on ous_2r,     ``acq_fail_2r``
+because the bad flag reached the packer   so it meets the end beat.
+3 cycles before the end beat.
+The LMS hold checker froze the taps for   The checker takes the update delay of    ous_2r
+the one-reader delay on ous_2r, where an  its variant.                             ``lms_hold_2r``
+earlier update may still land.
 CI stopped when a tool it uses was        ``.ci/run`` installs each missing tool   every CI run
 missing instead of installing it.         from Debian's packages or PyPI, and
                                           fails only when an install fails.

@@ -284,7 +284,7 @@ SYNC_TIME
 STATUS.SYNC_MISS    end beat ``e`` with no mark, or the    ``e + 36`` or
                     ADC beat ``b`` whose slots reach the   ``b + 36``
                     window's last baud with no mark
-STATUS.ACQ_FAIL     acquisition fails on ADC beat ``t``   ``t + 27``
+STATUS.ACQ_FAIL     acquisition fails on ADC beat ``t``    ``t + 27``
                     (datapath specification)
 STATUS.ZONE_ERR     zone-error rise                        ``r + 1``
 STATUS.OVERFLOW     due beat completed by ADC beat ``b``,  ``b + 38`` or
