@@ -89,10 +89,13 @@ coverage: test-top-vlt
 	@python3 scripts/coverage_summary.py $(BUILD)/tb_vlt/coverage.dat 90
 
 # Equivalence proof of one mutant row against its module: make mutant-prove ID=n,
-# with VALID=output to compare the other outputs only while that one is high
+# with VALID=output to compare the other outputs only while that one is high,
+# or START=output:bit UNDEFINED=outputs to let those outputs differ until the
+# start bit first shows
 .PHONY: mutant-prove
 mutant-prove:
-	@python3 scripts/mutants.py prove $(ID) $(if $(VALID),--valid $(VALID))
+	@python3 scripts/mutants.py prove $(ID) $(if $(VALID),--valid $(VALID)) \
+	  $(if $(START),--start $(START) --undefined $(UNDEFINED))
 
 # RAM wrappers on the platform macros' simulation models
 include dv/macro/macro.mk

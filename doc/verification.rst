@@ -556,6 +556,13 @@ reset and the data while it is set. The proof runs k-induction to depth 24
 beside PDR after merging the logic the two copies share (row 30, the reset
 value of a CORDIC angle register whose valid resets to 0). The same mode
 reports "not proved" for a mutant that inverts that register's input.
+``make mutant-prove ID=n START=output:bit:clear_bit UNDEFINED=outputs``
+lets the named outputs differ until the original first shows the start bit
+with the clear bit low, because the datapath specification leaves them
+undefined until then, and compares every other output in every cycle (row
+34, the reset value of the sample-index register, which the first start
+beat overwrites). Rows 1 and 2, which the unit tests kill, are "not
+proved" in that mode.
 
 Two-reader acquisition and LMS
 ------------------------------

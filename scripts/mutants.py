@@ -265,8 +265,8 @@ def prove(args):
     gate_file = os.path.join(work, "gate", os.path.basename(row["file"]))
     with open(gate_file, "w") as handle:
         handle.writelines(lines)
-    if args.valid:
-        return prove_qualified(row, module, work, gate_file, args.valid)
+    if args.valid or args.start:
+        return prove_qualified(row, module, work, gate_file, args.valid, args.start, args.undefined)
     root = os.getcwd()
     sources = sorted(os.path.join(root, "rtl", name) for name in os.listdir("rtl") if name.endswith(".v"))
     gate_sources = [gate_file if os.path.basename(path) == os.path.basename(row["file"]) else path for path in sources]
@@ -298,22 +298,29 @@ def module_ports(module, sources, include):
     return [(name, info["direction"], len(info["bits"])) for name, info in ports.items()]
 
 
-def prove_qualified(row, module, work, gate_file, valid):
+def prove_qualified(row, module, work, gate_file, valid, start="", undefined=""):
     """Proves the mutant equal at the ports where the data outputs count.
 
-    The valid output must match in every cycle after reset, and the other
-    outputs must match whenever it is high, which is how the module's one
-    user reads them. The proof is unbounded from a reset: k-induction to
-    depth 24, which closes on a pipeline without feedback, with PDR beside
-    it, after the logic the two copies share is merged.
+    With a valid output, that output must match in every cycle after reset,
+    and the other outputs must match whenever it is high, which is how the
+    module's one user reads them. With a start bit (OUTPUT:BIT, or
+    OUTPUT:BIT:CLEAR_BIT for a bit that must be clear beside it) instead, the
+    outputs named undefined may differ until the gold copy first shows that
+    bit, as the specification leaves them undefined until then, and every
+    other output must match in every cycle. The proof is unbounded from a
+    reset: k-induction to depth 24, which closes on a pipeline without
+    feedback, with PDR beside it, after the logic the two copies share is
+    merged.
     """
     root = os.getcwd()
     include = os.path.join(root, "rtl", "include")
     gold_file = os.path.join(root, row["file"])
     ports = module_ports(module, [gold_file], include)
-    if not any(name == valid and direction == "output" for name, direction, _ in ports):
-        print(f"mutant {row['id']}: {module} has no output {valid}")
+    marker = valid or start.split(":")[0]
+    if not any(name == marker and direction == "output" for name, direction, _ in ports):
+        print(f"mutant {row['id']}: {module} has no output {marker}")
         return 1
+    loose = set(filter(None, undefined.split(",")))
     with open(gate_file) as handle:
         gate_text = handle.read()
     renamed = re.sub(rf"\bmodule\s+{module}\b", f"module {module}_gate", gate_text, count=1)
@@ -336,13 +343,29 @@ def prove_qualified(row, module, work, gate_file, valid):
     lines += [
         "  reg started = 1'b0;",
         "  always @(posedge clk) started <= 1'b1;",
-        "  always @* begin",
-        "    if (!started) assume (!rst_n);",
-        f"    if (started) assert (gold_{valid} == gate_{valid});",
     ]
-    for name, _ in outputs:
-        if name != valid:
-            lines.append(f"    if (started && gold_{valid}) assert (gold_{name} == gate_{name});")
+    if valid:
+        lines += [
+            "  always @* begin",
+            "    if (!started) assume (!rst_n);",
+            f"    if (started) assert (gold_{valid} == gate_{valid});",
+        ]
+        for name, _ in outputs:
+            if name != valid:
+                lines.append(f"    if (started && gold_{valid}) assert (gold_{name} == gate_{name});")
+    else:
+        name, bit, *clear = start.split(":")
+        shown = f"gold_{name}[{bit}]" + "".join(f" && !gold_{name}[{other}]" for other in clear)
+        lines += [
+            "  reg seen = 1'b0;",
+            f"  wire now_seen = seen || ({shown});",
+            "  always @(posedge clk) seen <= rst_n && now_seen;",
+            "  always @* begin",
+            "    if (!started) assume (!rst_n);",
+        ]
+        for output, _ in outputs:
+            guard = "started && now_seen" if output in loose else "started"
+            lines.append(f"    if ({guard}) assert (gold_{output} == gate_{output});")
     lines += ["  end", "endmodule", ""]
     miter = os.path.join(work, "mutant_miter.sv")
     with open(miter, "w") as handle:
@@ -357,7 +380,8 @@ def prove_qualified(row, module, work, gate_file, valid):
         handle.write("prep -top mutant_miter\nflatten\nasync2sync\nopt_merge -share_all\nopt_clean\n")
     result = subprocess.run(["sby", "-f", job, "-d", os.path.join(work, "sby")], capture_output=True, text=True)
     proved = result.returncode == 0 and "DONE (PASS" in result.stdout
-    print(f"mutant {row['id']} ({module}, outputs qualified by {valid}): {'proved equivalent' if proved else 'not proved'}")
+    qualifier = valid or f"{start} for {undefined}"
+    print(f"mutant {row['id']} ({module}, outputs qualified by {qualifier}): {'proved equivalent' if proved else 'not proved'}")
     return 0 if proved else 1
 
 
@@ -374,6 +398,8 @@ def main():
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("id")
     prove_parser.add_argument("--valid", default="", help="compare the other outputs only while this one is high")
+    prove_parser.add_argument("--start", default="", help="OUTPUT:BIT[:CLEAR_BIT] after which the undefined outputs count")
+    prove_parser.add_argument("--undefined", default="", help="outputs left undefined until the start bit")
     args = parser.parse_args()
     if args.command == "prove":
         return prove(args)
