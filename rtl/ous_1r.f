@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ous_rst_sync.v
+rtl/ous_prefix_add.v
 rtl/ous_ram_1p.v
 rtl/ous_ram_1r1w.v
 rtl/ous_ctl_seq.v
@@ -14,6 +15,7 @@ rtl/ous_fse.v
 rtl/ous_lad.v
 rtl/ous_acq_trig.v
 rtl/ous_acq_demod.v
+rtl/ous_acq_joint.v
 rtl/ous_acq_block.v
 rtl/ous_acq_cordic.v
 rtl/ous_acq_est.v

@@ -3,8 +3,8 @@
 // with the block L earlier from a history of the last 16 blocks. Pairs add
 // into D until the window holds its number of pairs, and the accepted
 // blocks add into the phasor sum, the block-number sum and the count. With
-// two readers the readers' group sums are first combined through the joint
-// equalizer's response at the preamble frequency, one stage ahead.
+// two readers, ous_acq_joint first combines the readers' group sums through
+// the joint equalizer's response at the preamble frequency, one stage ahead.
 module ous_acq_block #(
     parameter integer READERS = 1
 ) (
@@ -45,11 +45,6 @@ module ous_acq_block #(
   localparam integer PH = OUS_ACQ_PH_W;
   localparam integer RESP_W = OUS_TAP_W + 2;
   localparam integer CG_W = GW + RESP_W + 1;
-  localparam integer RESPONSES = 6;
-  localparam integer DIGITS = RESP_W / 2;
-  localparam integer DIGIT_W = 3 * DIGITS;
-  localparam integer TERMS = 4;
-  localparam integer ROWS = TERMS * (DIGITS + 1);
   localparam integer IN_W = (READERS == 2) ? CG_W : GW;
   localparam integer ACC_W = (READERS == 2) ? CG_W + 7 : OUS_ACQ_SUM_W;
   localparam integer SHIFT_BASE = (READERS == 2) ? 12 : 4;
@@ -106,84 +101,6 @@ module ous_acq_block #(
     end
   endfunction
 
-  // Radix-4 Booth digits {neg, two, one} of a response value
-  function [DIGIT_W-1:0] booth;
-    input [RESP_W-1:0] value;
-    integer digit;
-    reg high;
-    reg middle;
-    reg low;
-    begin
-      for (digit = 0; digit < DIGITS; digit = digit + 1) begin
-        high = value[2*digit+1];
-        middle = value[2*digit];
-        low = (digit == 0) ? 1'b0 : value[2*digit-1];
-        booth[3*digit] = middle ^ low;
-        booth[3*digit+1] = (high & ~middle & ~low) | (~high & middle & low);
-        booth[3*digit+2] = high & ~(middle & low);
-      end
-    end
-  endfunction
-
-  // Add with a parallel-prefix carry
-  function [CG_W-1:0] prefix_add;
-    input [CG_W-1:0] a;
-    input [CG_W-1:0] b;
-    reg [CG_W-1:0] propagate;
-    reg [CG_W-1:0] gen;
-    reg [CG_W-1:0] gen_next;
-    reg [CG_W-1:0] prop;
-    reg [CG_W-1:0] prop_next;
-    integer bit_index;
-    integer span;
-    begin
-      propagate = a ^ b;
-      gen = a & b;
-      prop = propagate;
-      for (span = 1; span < CG_W; span = span * 2) begin
-        gen_next  = gen;
-        prop_next = prop;
-        for (bit_index = span; bit_index < CG_W; bit_index = bit_index + 1) begin
-          gen_next[bit_index]  = gen[bit_index] | (prop[bit_index] & gen[bit_index-span]);
-          prop_next[bit_index] = prop[bit_index] & prop[bit_index-span];
-        end
-        gen  = gen_next;
-        prop = prop_next;
-      end
-      prefix_add = propagate ^ {gen[CG_W-2:0], 1'b0};
-    end
-  endfunction
-
-  // Block sum of S4 with a parallel-prefix carry. It is 40 bits wide with
-  // two readers, and as a ripple chain it left no time for the scaling.
-  function [ACC_W-1:0] acc_add;
-    input [ACC_W-1:0] a;
-    input [ACC_W-1:0] b;
-    reg [ACC_W-1:0] propagate;
-    reg [ACC_W-1:0] gen;
-    reg [ACC_W-1:0] gen_next;
-    reg [ACC_W-1:0] prop;
-    reg [ACC_W-1:0] prop_next;
-    integer bit_index;
-    integer span;
-    begin
-      propagate = a ^ b;
-      gen = a & b;
-      prop = propagate;
-      for (span = 1; span < ACC_W; span = span * 2) begin
-        gen_next  = gen;
-        prop_next = prop;
-        for (bit_index = span; bit_index < ACC_W; bit_index = bit_index + 1) begin
-          gen_next[bit_index]  = gen[bit_index] | (prop[bit_index] & gen[bit_index-span]);
-          prop_next[bit_index] = prop[bit_index] & prop[bit_index-span];
-        end
-        gen  = gen_next;
-        prop = prop_next;
-      end
-      acc_add = propagate ^ {gen[ACC_W-2:0], 1'b0};
-    end
-  endfunction
-
   // One carry-save level, sum in the low half and carry in the high half
   function [2*DW-1:0] csa;
     input [DW-1:0] a;
@@ -193,35 +110,6 @@ module ous_acq_block #(
     begin
       carry = (a[DW-2:0] & b[DW-2:0]) | (a[DW-2:0] & c[DW-2:0]) | (b[DW-2:0] & c[DW-2:0]);
       csa   = {carry, 1'b0, a ^ b ^ c};
-    end
-  endfunction
-
-  // Accumulation of D with a parallel-prefix carry
-  function [DW-1:0] d_add;
-    input [DW-1:0] a;
-    input [DW-1:0] b;
-    reg [DW-1:0] propagate;
-    reg [DW-1:0] gen;
-    reg [DW-1:0] gen_next;
-    reg [DW-1:0] prop;
-    reg [DW-1:0] prop_next;
-    integer bit_index;
-    integer span;
-    begin
-      propagate = a ^ b;
-      gen = a & b;
-      prop = propagate;
-      for (span = 1; span < DW; span = span * 2) begin
-        gen_next  = gen;
-        prop_next = prop;
-        for (bit_index = span; bit_index < DW; bit_index = bit_index + 1) begin
-          gen_next[bit_index]  = gen[bit_index] | (prop[bit_index] & gen[bit_index-span]);
-          prop_next[bit_index] = prop[bit_index] & prop[bit_index-span];
-        end
-        gen  = gen_next;
-        prop = prop_next;
-      end
-      d_add = propagate ^ {gen[DW-2:0], 1'b0};
     end
   endfunction
 
@@ -239,150 +127,33 @@ module ous_acq_block #(
 
   generate
     if (READERS == 2) begin : g_joint
-      // Response of each reader's joint taps at a quarter turn per baud.
-      // We load it on every beat outside a sector and hold it from the start
-      // beat on, so the products never wait on a start select. The capture
-      // lock keeps the staging steady from the rise, so the value loaded
-      // before the start beat is the one staged at the rise.
-      wire start = dm_sf[OUS_SF_START] & ~dm_sf[OUS_SF_ZERR];
-      wire stop = dm_sf[OUS_SF_END];
-      reg open_q;
-      wire load = ~start & (~open_q | stop);
-      wire signed [RESP_W-1:0] tap[0:9];
-      wire [RESP_W-1:0] resp_cfg[0:RESPONSES-1];
-      reg [DIGIT_W-1:0] resp_digits_q[0:RESPONSES-1];
-      genvar tap_index;
-      genvar part;
-      genvar term;
-      genvar digit;
-      integer r;
+      wire [GROUPS*IN_W-1:0] sum_i;
+      wire [GROUPS*IN_W-1:0] sum_q;
 
-      // tap[5 r + m + 2] is tap m of reader r
-      for (tap_index = 0; tap_index < 10; tap_index = tap_index + 1) begin : g_tap
-        localparam integer LSB = 32 * (tap_index % 5) + 16 * (tap_index / 5);
-        assign tap[tap_index] = {
-          {(RESP_W - OUS_TAP_W) {cfg_jeq[LSB+OUS_TAP_W-1]}}, cfg_jeq[LSB+:OUS_TAP_W]
-        };
-      end
+      ous_acq_joint u_joint (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .dm_sf     (dm_sf),
+          .dm_hold   (dm_hold),
+          .dm_block  (dm_block),
+          .dm_present(dm_present),
+          .dm_ends   (dm_ends),
+          .dm_sum_i  (dm_sum_i),
+          .dm_sum_q  (dm_sum_q),
+          .cfg_jeq   (cfg_jeq),
+          .jt_sf     (bk_sf_in),
+          .jt_hold   (bk_hold_in),
+          .jt_block  (bk_block_in),
+          .jt_present(bk_present_in),
+          .jt_ends   (bk_ends_in),
+          .jt_sum_i  (sum_i),
+          .jt_sum_q  (sum_q)
+      );
 
-      // Real part, imaginary part and its negation for each reader
-      for (tap_index = 0; tap_index < 2; tap_index = tap_index + 1) begin : g_resp
-        wire signed [RESP_W-1:0] re = tap[5*tap_index+2] - tap[5*tap_index] - tap[5*tap_index+4];
-        wire signed [RESP_W-1:0] im = tap[5*tap_index+1] - tap[5*tap_index+3];
-
-        assign resp_cfg[3*tap_index]   = re;
-        assign resp_cfg[3*tap_index+1] = im;
-        assign resp_cfg[3*tap_index+2] = -im;
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          open_q <= 1'b0;
-        end else if (start) begin
-          open_q <= 1'b1;
-        end else if (stop) begin
-          open_q <= 1'b0;
-        end
-      end
-
-      // Kept as radix-4 Booth digits, so the products start from registers
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          for (r = 0; r < RESPONSES; r = r + 1) begin
-            resp_digits_q[r] <= {DIGIT_W{1'b0}};
-          end
-        end else if (load) begin
-          for (r = 0; r < RESPONSES; r = r + 1) begin
-            resp_digits_q[r] <= booth(resp_cfg[r]);
-          end
-        end
-      end
-
-      reg [OUS_SF_W-1:0] sf_j;
-      reg hold_j;
-      reg [MW-1:0] block_j;
-      reg [GROUPS-1:0] present_j;
-      reg [GROUPS-1:0] ends_j;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          sf_j <= {OUS_SF_W{1'b0}};
-          hold_j <= 1'b0;
-          block_j <= {MW{1'b0}};
-          present_j <= {GROUPS{1'b0}};
-          ends_j <= {GROUPS{1'b0}};
-        end else begin
-          sf_j <= dm_sf;
-          hold_j <= dm_hold;
-          block_j <= dm_block;
-          present_j <= dm_present;
-          ends_j <= dm_ends;
-        end
-      end
-
-      // Both parts of H_0 S(0) + H_1 S(1) for each group. Every Booth row of
-      // the four products of a part goes into one carry-save tree, which
-      // ends in a parallel-prefix add, because four multipliers with ripple
-      // adds after them do not fit in the cycle.
       for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-        wire [GW-1:0] i0 = dm_sum_i[GW*group+:GW];
-        wire [GW-1:0] q0 = dm_sum_q[GW*group+:GW];
-        wire [GW-1:0] i1 = dm_sum_i[GW*(GROUPS+group)+:GW];
-        wire [GW-1:0] q1 = dm_sum_q[GW*(GROUPS+group)+:GW];
-        wire [TERMS*GW-1:0] samples_i = {q1, i1, q0, i0};
-        wire [TERMS*GW-1:0] samples_q = {i1, q1, i0, q0};
-
-        for (part = 0; part < 2; part = part + 1) begin : g_part
-          wire [ROWS*CG_W-1:0] rows;
-          wire [2*CG_W-1:0] pair;
-          reg [CG_W-1:0] total;
-
-          // I: re0 i0 - im0 q0 + re1 i1 - im1 q1, Q: re0 q0 + im0 i0 + re1 q1 + im1 i1
-          for (term = 0; term < TERMS; term = term + 1) begin : g_term
-            localparam integer RESP = 3 * (term / 2) + ((term % 2 == 0) ? 0 : (part == 0) ? 2 : 1);
-            wire [  GW-1:0] sample = (part == 0) ? samples_i[term*GW+:GW] : samples_q[term*GW+:GW];
-            wire [CG_W-1:0] once = {{(CG_W - GW) {sample[GW-1]}}, sample};
-            wire [CG_W-1:0] twice = once << 1;
-            wire [CG_W-1:0] correction;
-
-            for (digit = 0; digit < DIGITS; digit = digit + 1) begin : g_digit
-              wire one = resp_digits_q[RESP][3*digit];
-              wire two = resp_digits_q[RESP][3*digit+1];
-              wire neg = resp_digits_q[RESP][3*digit+2];
-              wire [CG_W-1:0] magnitude = ({CG_W{one}} & once) | ({CG_W{two}} & twice);
-              wire [CG_W-1:0] signed_row = {CG_W{neg}} ^ magnitude;
-
-              assign rows[(term*(DIGITS+1)+digit)*CG_W+:CG_W] = signed_row << (2 * digit);
-              assign correction[2*digit+:2] = {1'b0, neg};
-            end
-
-            assign correction[CG_W-1:2*DIGITS] = {(CG_W - 2 * DIGITS) {1'b0}};
-            assign rows[(term*(DIGITS+1)+DIGITS)*CG_W+:CG_W] = correction;
-          end
-
-          ous_tl_csa #(
-              .OPERANDS(ROWS),
-              .WIDTH   (CG_W),
-              .RESULTS (2)
-          ) u_sum (
-              .operands(rows),
-              .total   (pair)
-          );
-
-          always @(posedge clk) begin
-            total <= prefix_add(pair[0+:CG_W], pair[CG_W+:CG_W]);
-          end
-        end
-
-        assign bk_group_i[group] = g_part[0].total;
-        assign bk_group_q[group] = g_part[1].total;
+        assign bk_group_i[group] = sum_i[IN_W*group+:IN_W];
+        assign bk_group_q[group] = sum_q[IN_W*group+:IN_W];
       end
-
-      assign bk_sf_in = sf_j;
-      assign bk_hold_in = hold_j;
-      assign bk_block_in = block_j;
-      assign bk_present_in = present_j;
-      assign bk_ends_in = ends_j;
     end else begin : g_single
       for (group = 0; group < GROUPS; group = group + 1) begin : g_group
         assign bk_group_i[group] = dm_sum_i[GW*group+:GW];
@@ -439,9 +210,29 @@ module ous_acq_block #(
   wire [ACC_W-1:0] bk_g1_q = {{(ACC_W - IN_W) {bk_group_q[1][IN_W-1]}}, bk_group_q[1]};
   wire [ACC_W-1:0] bk_g2_i = {{(ACC_W - IN_W) {bk_group_i[2][IN_W-1]}}, bk_group_i[2]};
   wire [ACC_W-1:0] bk_g2_q = {{(ACC_W - IN_W) {bk_group_q[2][IN_W-1]}}, bk_group_q[2]};
-  wire [ACC_W-1:0] bk_sum0_i = acc_add(bk_cont ? bk_acc_i : {ACC_W{1'b0}}, bk_g0_i);
-  wire [ACC_W-1:0] bk_sum0_q = acc_add(bk_cont ? bk_acc_q : {ACC_W{1'b0}}, bk_g0_q);
+  wire [ACC_W-1:0] bk_sum0_i;
+  wire [ACC_W-1:0] bk_sum0_q;
   wire bk_hold0 = bk_hold_in | (bk_cont & bk_acc_hold);
+
+  // Block sum of group 0 with a prefix add. It is 40 bits wide with two
+  // readers, and as a ripple chain it left no time for the scaling.
+  ous_prefix_add #(
+      .WIDTH(ACC_W)
+  ) u_sum0_i_add (
+      .a       (bk_cont ? bk_acc_i : {ACC_W{1'b0}}),
+      .b       (bk_g0_i),
+      .subtract(1'b0),
+      .sum     (bk_sum0_i)
+  );
+
+  ous_prefix_add #(
+      .WIDTH(ACC_W)
+  ) u_sum0_q_add (
+      .a       (bk_cont ? bk_acc_q : {ACC_W{1'b0}}),
+      .b       (bk_g0_q),
+      .subtract(1'b0),
+      .sum     (bk_sum0_q)
+  );
 
   wire bk_emit_a = bk_present_in[0] & bk_ends_in[0];
   wire bk_emit_b = bk_present_in[1] & bk_ends_in[1];
@@ -700,6 +491,27 @@ module ous_acq_block #(
   wire [2*DW-1:0] bk_im_cs3 = csa(bk_im_cs1[0+:DW], bk_im_cs1[DW+:DW], bk_im_cs2[0+:DW]);
   wire [2*DW-1:0] bk_im_cs4 = csa(bk_im_cs3[0+:DW], bk_im_cs3[DW+:DW], bk_im_cs2[DW+:DW]);
 
+  wire [  DW-1:0] bk_d_re_next;
+  wire [  DW-1:0] bk_d_im_next;
+
+  ous_prefix_add #(
+      .WIDTH(DW)
+  ) u_d_re_add (
+      .a       (bk_re_cs3[0+:DW]),
+      .b       (bk_re_cs3[DW+:DW]),
+      .subtract(1'b0),
+      .sum     (bk_d_re_next)
+  );
+
+  ous_prefix_add #(
+      .WIDTH(DW)
+  ) u_d_im_add (
+      .a       (bk_im_cs4[0+:DW]),
+      .b       (bk_im_cs4[DW+:DW]),
+      .subtract(1'b0),
+      .sum     (bk_d_im_next)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bk_d_valid <= 1'b0;
@@ -707,8 +519,8 @@ module ous_acq_block #(
       bk_d_im <= {DW{1'b0}};
     end else begin
       bk_d_valid <= bk_done_s6;
-      bk_d_re <= d_add(bk_re_cs3[0+:DW], bk_re_cs3[DW+:DW]);
-      bk_d_im <= d_add(bk_im_cs4[0+:DW], bk_im_cs4[DW+:DW]);
+      bk_d_re <= bk_d_re_next;
+      bk_d_im <= bk_d_im_next;
     end
   end
 

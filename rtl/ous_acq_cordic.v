@@ -73,41 +73,6 @@ module ous_acq_cordic #(
     end
   endfunction
 
-  // Add or subtract with a parallel-prefix carry. Two dependent iterations
-  // share a cycle, and the synthesis tool turns a plain + here into a ripple
-  // chain that does not fit twice, so the carries are written out.
-  function [CW-1:0] add_sub;
-    input [CW-1:0] a;
-    input [CW-1:0] b;
-    input subtract;
-    reg [CW-1:0] operand;
-    reg [CW-1:0] propagate;
-    reg [CW-1:0] gen;
-    reg [CW-1:0] gen_next;
-    reg [CW-1:0] prop;
-    reg [CW-1:0] prop_next;
-    integer bit_index;
-    integer span;
-    begin
-      operand = subtract ? ~b : b;
-      propagate = a ^ operand;
-      gen = (a & operand);
-      gen[0] = gen[0] | (propagate[0] & subtract);
-      prop = propagate;
-      for (span = 1; span < CW; span = span * 2) begin
-        gen_next  = gen;
-        prop_next = prop;
-        for (bit_index = span; bit_index < CW; bit_index = bit_index + 1) begin
-          gen_next[bit_index]  = gen[bit_index] | (prop[bit_index] & gen[bit_index-span]);
-          prop_next[bit_index] = prop[bit_index] & prop[bit_index-span];
-        end
-        gen  = gen_next;
-        prop = prop_next;
-      end
-      add_sub = propagate ^ {gen[CW-2:0], subtract};
-    end
-  endfunction
-
   integer s;
   genvar stage;
 
@@ -175,14 +140,54 @@ module ous_acq_cordic #(
         assign prev_shift = g_stage[stage-1].shift;
       end
 
-      // First iteration of the pair
-      // Both directions of each iteration are formed, and the sign of y
-      // only picks the result, so it never waits in front of an adder
+      // First iteration of the pair. Both directions of each iteration are
+      // formed and the sign of y only picks the result, so it never waits in
+      // front of an adder. Two dependent iterations share a cycle, which is
+      // why the adds are prefix adders.
       wire up_a = ~prev_y[CW-1];
-      wire signed [CW-1:0] x_a_up = add_sub(prev_x, prev_y >>> (2 * stage), 1'b0);
-      wire signed [CW-1:0] x_a_down = add_sub(prev_x, prev_y >>> (2 * stage), 1'b1);
-      wire signed [CW-1:0] y_a_up = add_sub(prev_y, prev_x >>> (2 * stage), 1'b1);
-      wire signed [CW-1:0] y_a_down = add_sub(prev_y, prev_x >>> (2 * stage), 1'b0);
+      wire signed [CW-1:0] y_shift_a = prev_y >>> (2 * stage);
+      wire signed [CW-1:0] x_shift_a = prev_x >>> (2 * stage);
+      wire [CW-1:0] x_a_up;
+      wire [CW-1:0] x_a_down;
+      wire [CW-1:0] y_a_up;
+      wire [CW-1:0] y_a_down;
+
+      ous_prefix_add #(
+          .WIDTH(CW)
+      ) u_x_a_up (
+          .a       (prev_x),
+          .b       (y_shift_a),
+          .subtract(1'b0),
+          .sum     (x_a_up)
+      );
+
+      ous_prefix_add #(
+          .WIDTH(CW)
+      ) u_x_a_down (
+          .a       (prev_x),
+          .b       (y_shift_a),
+          .subtract(1'b1),
+          .sum     (x_a_down)
+      );
+
+      ous_prefix_add #(
+          .WIDTH(CW)
+      ) u_y_a_up (
+          .a       (prev_y),
+          .b       (x_shift_a),
+          .subtract(1'b1),
+          .sum     (y_a_up)
+      );
+
+      ous_prefix_add #(
+          .WIDTH(CW)
+      ) u_y_a_down (
+          .a       (prev_y),
+          .b       (x_shift_a),
+          .subtract(1'b0),
+          .sum     (y_a_down)
+      );
+
       wire signed [CW-1:0] x_a = up_a ? x_a_up : x_a_down;
       wire signed [CW-1:0] y_a = up_a ? y_a_up : y_a_down;
       wire [AW-1:0] z_a = up_a ? prev_z + ous_acq_atan(
@@ -192,12 +197,50 @@ module ous_acq_cordic #(
       );
 
       // Second iteration
-      // Second iteration
       wire up_b = ~y_a[CW-1];
-      wire signed [CW-1:0] x_b_up = add_sub(x_a, y_a >>> (2 * stage + 1), 1'b0);
-      wire signed [CW-1:0] x_b_down = add_sub(x_a, y_a >>> (2 * stage + 1), 1'b1);
-      wire signed [CW-1:0] y_b_up = add_sub(y_a, x_a >>> (2 * stage + 1), 1'b1);
-      wire signed [CW-1:0] y_b_down = add_sub(y_a, x_a >>> (2 * stage + 1), 1'b0);
+      wire signed [CW-1:0] y_shift_b = y_a >>> (2 * stage + 1);
+      wire signed [CW-1:0] x_shift_b = x_a >>> (2 * stage + 1);
+      wire [CW-1:0] x_b_up;
+      wire [CW-1:0] x_b_down;
+      wire [CW-1:0] y_b_up;
+      wire [CW-1:0] y_b_down;
+
+      ous_prefix_add #(
+          .WIDTH(CW)
+      ) u_x_b_up (
+          .a       (x_a),
+          .b       (y_shift_b),
+          .subtract(1'b0),
+          .sum     (x_b_up)
+      );
+
+      ous_prefix_add #(
+          .WIDTH(CW)
+      ) u_x_b_down (
+          .a       (x_a),
+          .b       (y_shift_b),
+          .subtract(1'b1),
+          .sum     (x_b_down)
+      );
+
+      ous_prefix_add #(
+          .WIDTH(CW)
+      ) u_y_b_up (
+          .a       (y_a),
+          .b       (x_shift_b),
+          .subtract(1'b1),
+          .sum     (y_b_up)
+      );
+
+      ous_prefix_add #(
+          .WIDTH(CW)
+      ) u_y_b_down (
+          .a       (y_a),
+          .b       (x_shift_b),
+          .subtract(1'b0),
+          .sum     (y_b_down)
+      );
+
       wire signed [CW-1:0] x_b = up_b ? x_b_up : x_b_down;
       wire signed [CW-1:0] y_b = up_b ? y_b_up : y_b_down;
       wire [AW-1:0] z_b = up_b ? z_a + ous_acq_atan(

@@ -98,44 +98,6 @@ module ous_acq_est (
 
   integer j;
 
-  // Three-operand add of a partial product: one carry-save level and a
-  // parallel-prefix carry, because a plain + here becomes a ripple chain
-  function [US_PART_W-1:0] add3;
-    input [US_PART_W-1:0] a;
-    input [US_PART_W-1:0] b;
-    input [US_PART_W-1:0] c;
-    reg [US_PART_W-1:0] x;
-    reg [US_PART_W-1:0] y;
-    reg [US_PART_W-1:0] gen;
-    reg [US_PART_W-1:0] prop;
-    reg [US_PART_W-1:0] gen_next;
-    reg [US_PART_W-1:0] prop_next;
-    integer bit_index;
-    integer span;
-    begin
-      x = a ^ b ^ c;
-      y = {
-        (a[US_PART_W-2:0] & b[US_PART_W-2:0]) |
-           (a[US_PART_W-2:0] & c[US_PART_W-2:0]) |
-           (b[US_PART_W-2:0] & c[US_PART_W-2:0]),
-        1'b0
-      };
-      gen = x & y;
-      prop = x ^ y;
-      for (span = 1; span < US_PART_W; span = span * 2) begin
-        gen_next  = gen;
-        prop_next = prop;
-        for (bit_index = span; bit_index < US_PART_W; bit_index = bit_index + 1) begin
-          gen_next[bit_index]  = gen[bit_index] | (prop[bit_index] & gen[bit_index-span]);
-          prop_next[bit_index] = prop[bit_index] & prop[bit_index-span];
-        end
-        gen  = gen_next;
-        prop = prop_next;
-      end
-      add3 = x ^ y ^ {gen[US_PART_W-2:0], 1'b0};
-    end
-  endfunction
-
   // round(2^16 / L), L = 1 .. 15
   function [RN_W-1:0] lag_recip;
     input [3:0] lag;
@@ -570,7 +532,21 @@ module ous_acq_est (
       wire [US_PART_W-1:0] mid = {3'd0, est_r_mult[est_ps[9*part+3+:3]], 3'd0};
       wire [US_PART_W-1:0] high = {est_r_mult[est_ps[9*part+6+:3]], 6'd0};
 
-      assign est_part_next[part] = add3(low, mid, high);
+
+      // One carry-save level and a prefix add, because a plain + here
+      // becomes a ripple chain
+      wire [US_PART_W-1:0] save_sum = low ^ mid ^ high;
+      wire [US_PART_W-2:0] save_carry = (low[US_PART_W-2:0] & mid[US_PART_W-2:0]) |
+          (low[US_PART_W-2:0] & high[US_PART_W-2:0]) | (mid[US_PART_W-2:0] & high[US_PART_W-2:0]);
+
+      ous_prefix_add #(
+          .WIDTH(US_PART_W)
+      ) u_part_add (
+          .a       (save_sum),
+          .b       ({save_carry, 1'b0}),
+          .subtract(1'b0),
+          .sum     (est_part_next[part])
+      );
     end
   endgenerate
 

@@ -39,41 +39,22 @@ module ous_tl_filter (
   output reg [OUS_DSTEP_W-1:0] tl_loop_dstep;
   output reg [OUS_EPOCH_W-1:0] tl_loop_epoch;
 
-  // The two halves of the detector sum meet in a parallel-prefix add,
-  // because a plain + becomes a ripple chain in front of the clamps
-  function [SUM_W-1:0] prefix_add;
-    input [SUM_W-1:0] a;
-    input [SUM_W-1:0] b;
-    reg [SUM_W-1:0] propagate;
-    reg [SUM_W-1:0] gen;
-    reg [SUM_W-1:0] gen_next;
-    reg [SUM_W-1:0] prop;
-    reg [SUM_W-1:0] prop_next;
-    integer bit_index;
-    integer span;
-    begin
-      propagate = a ^ b;
-      gen = a & b;
-      prop = propagate;
-      for (span = 1; span < SUM_W; span = span * 2) begin
-        gen_next  = gen;
-        prop_next = prop;
-        for (bit_index = span; bit_index < SUM_W; bit_index = bit_index + 1) begin
-          gen_next[bit_index]  = gen[bit_index] | (prop[bit_index] & gen[bit_index-span]);
-          prop_next[bit_index] = prop[bit_index] & prop[bit_index-span];
-        end
-        gen  = gen_next;
-        prop = prop_next;
-      end
-      prefix_add = propagate ^ {gen[SUM_W-2:0], 1'b0};
-    end
-  endfunction
-
-  // Detector sum, scaled and clamped
+  // Detector sum, scaled and clamped. The two halves meet in a prefix add,
+  // because a plain + becomes a ripple chain in front of the clamps.
   /* verilator lint_off UNUSEDSIGNAL */
   // The low bits are dropped by the detector shift
-  wire [SUM_W-1:0] tl_sum = prefix_add(tl_sum_s3[SUM_W-1:0], tl_sum_s3[SUM_W+:SUM_W]);
+  wire [SUM_W-1:0] tl_sum;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  ous_prefix_add #(
+      .WIDTH(SUM_W)
+  ) u_sum_add (
+      .a       (tl_sum_s3[SUM_W-1:0]),
+      .b       (tl_sum_s3[SUM_W+:SUM_W]),
+      .subtract(1'b0),
+      .sum     (tl_sum)
+  );
+
   wire [SUM_W-OUS_TED_SHIFT-1:0] tl_scaled = tl_sum[SUM_W-1:OUS_TED_SHIFT];
   wire tl_ted_over = tl_scaled[SUM_W-OUS_TED_SHIFT-1:OUS_TED_W-1] !=
       {(SUM_W - OUS_TED_SHIFT - OUS_TED_W + 1) {tl_scaled[SUM_W-OUS_TED_SHIFT-1]}};
