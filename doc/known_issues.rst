@@ -85,6 +85,14 @@ routed netlist, gate-level test    been run (``make synth``).
 formal proofs beyond the packer    Not written. The packer's size and drain
                                    properties are bounded at 14 and 16 cycles;
                                    order is proved for every depth.
+mutant row 28                      Stale. Its line, the reset branch of the
+                                   S4 registers of ``ous_acq_block`` (old line
+                                   541), moved to line 332 when the adders and
+                                   stage J left the file, and its text
+                                   ``if (!rst_n) begin`` occurs seven times
+                                   there, so ``make mutants`` cannot follow it
+                                   and counts it as a survivor until the row
+                                   is re-pointed or replaced by a new draw.
 Murphi models of the protocol      Not written. The block's main job is not a
                                    coherence or link protocol.
 ous_2r under Verilator             The ous_2r testbench passes Verilator's lint
@@ -97,11 +105,6 @@ ous_2r under Verilator             The ous_2r testbench passes Verilator's lint
 Weaknesses
 ----------
 
-- The parallel-prefix adder is written out as a function in several
-  modules (``ous_acq_block``, ``ous_acq_est``, ``ous_acq_cordic``,
-  ``ous_tl_filter``) instead of one shared module with a width parameter.
-  The copies are the same logic and are covered by their units' tests, but
-  a fix to one must be made in all of them.
 - Readback sectors of the top-level tests place bit 0 on an NCO instant,
   as the target harness did before it started sectors at a random phase.
   Their sync-mark counts therefore do not show how often a sector at a

@@ -9,6 +9,12 @@ logic outside the ports and take 60 ps of clock uncertainty. The run
 leaves its reports in ``synth/ous_1r`` and ``synth/ous_2r`` under the
 build folder. No endpoint of either top has negative slack.
 
+The run was made after the carry-propagate adds of acquisition and the loop
+filter became instances of one adder module (``ous_prefix_add``) and stage
+J of acquisition moved into a module of its own (``ous_acq_joint``). It
+gave exactly the cell and register counts, slacks and worst paths that this
+page listed before the change, in both tops and in every unit.
+
 ===================== ================================ ================================
 result                ``ous_1r``                       ``ous_2r``
 ===================== ================================ ================================

@@ -16,11 +16,16 @@ module                work
 ===================== ========================================================
 ``ous_acq_demod``     positions, angles, demodulated samples, group sums
 ``ous_acq_trig``      quarter-wave cosine and negated sine, one per lane
+``ous_acq_joint``     stage J of ``ous_2r``, which combines the two readers
 ``ous_acq_block``     block phasors, lag history, pairs, ``D`` and the window
 ``ous_acq_cordic``    normalization and 12-iteration vectoring CORDIC
 ``ous_acq_est``       rate, step estimate, mean position, constant terms
 ``ous_acq``           nominal baud count, beat line, hand-off stages, readback
 ===================== ========================================================
+
+The adds that do not fit their cycle as ripple chains are instances of
+``ous_prefix_add``, a Kogge-Stone adder that the loop filter of ``ous_tl``
+uses as well (see Timing below).
 
 Pipeline
 --------
@@ -55,8 +60,9 @@ A window that ends in beat ``b_w`` has its estimate ready for the hand-off
 stages of beat ``b_w`` itself, which is why the specification lets the
 hand-off beat be ``b_w``. There is no cycle to spare on the way: ``F`` is
 first read in cycle ``b_w + 23`` and ``S_a`` in ``b_w + 24``. With two
-readers ``ous_acq_block`` adds a stage that combines the readers, and the
-hand-off beat is ``b_w + 1`` at the earliest.
+readers ``ous_acq_block`` puts ``ous_acq_joint`` in front of S4, a stage
+that combines the readers, and the hand-off beat is ``b_w + 1`` at the
+earliest.
 
 Blocks in a beat
 ----------------
@@ -123,9 +129,10 @@ joint taps have 8 fractional bits, so the combined sums are shifted by
 ``lb + 12`` where one reader's are shifted by ``lb + 4``. A unit main tap
 on one reader therefore gives that reader's phasors bit for bit.
 
-The combination is a stage of its own (J, cycle ``b + 10``), and each
-output is a sum of four products of a 20-bit group sum and a 12-bit
-response part. Written with ``*`` it missed the cycle by 0.15 to 0.37 ns,
+The combination is a stage of its own (J, cycle ``b + 10``) in the module
+``ous_acq_joint``, which ``ous_acq_block`` instantiates only with two
+readers. Each output is a sum of four products of a 20-bit group sum and a
+12-bit response part. Written with ``*`` it missed the cycle by 0.15 to 0.37 ns,
 so we build it like the joint equalizer:
 
 - The six response values (real part, imaginary part and its negation for
@@ -137,7 +144,7 @@ so we build it like the joint equalizer:
   digits loaded in the cycle before the start beat hold the fields staged
   at the rise, which is what the specification captures.
 - The 28 Booth rows and corrections of each output go into one carry-save
-  tree (``ous_tl_csa``) that ends in a parallel-prefix add.
+  tree (``ous_tl_csa``) that ends in a prefix add (``ous_prefix_add``).
 
 The extra stage is why the hand-off beat is ``b_w + 1`` at the earliest
 with two readers. It lies ahead of the look-ahead delay, so the unit's
@@ -148,18 +155,21 @@ Timing
 
 The synthesis tool builds a plain ``+`` as a ripple chain and its
 multipliers with a ripple final add, which decided most of the structure.
-The CORDIC stages hold two dependent add-subtracts, so those are written
-as parallel-prefix adders, and both directions of every iteration are
-formed so that the sign of ``y`` only picks a result. Every multiply of the
+The CORDIC stages hold two dependent add-subtracts, so those are
+``ous_prefix_add`` instances with their ``subtract`` input tied, and both
+directions of every iteration are formed so that the sign of ``y`` only
+picks a result. Every multiply of the
 estimate and hand-off stages that is wider than about 16 x 12 is split into
 partial products, whose sum takes the next stage. The lane positions are
 kept a beat ahead so that the first stage starts with a select, not an add.
 
-The same kind of carry serves four more adds: the block sums of S4 (40
-bits wide with two readers), the accumulation of ``D`` in S6, the partial
-products of ``P_s R`` and the reader combination. S5 registers its eight
-lag products alone, and S6 adds them into ``D`` in carry-save form, because
-a multiplier and an add behind it left the cycle with no margin. ``P_s R``
+The same adder serves four more adds: the block sums of S4 (40 bits wide
+with two readers), the accumulation of ``D`` in S6, the partial products
+of ``P_s R`` and the reader combination. The partial products of ``P_s R``
+have three operands, which one carry-save level in ``ous_acq_est`` turns
+into two ahead of the adder. S5 registers its eight lag products alone, and
+S6 adds them into ``D`` in carry-save form, because a multiplier and an add
+behind it left the cycle with no margin. ``P_s R``
 needs no multiplier at all. ``R`` is steady long before ``P_s`` arrives,
 so its multiples 0 to 7 are registered, and 3-bit slices of ``P_s`` select
 three of them for each partial product. In ``make synth`` the unit has

@@ -90,7 +90,10 @@ the three trees, adds each ``S_i`` (15 bits), and multiplies by the taps in
 one carry-save tree of 30 partial products. The sign bit of each tap weighs
 ``-2^9``, so its row is inverted and the missing ones are added as one more
 operand. The final 26-bit add, the shift by 6 and the clamp to 16 bits open
-the loop-filter stage. The sum needs 26 bits, because ``|S_i|`` is at most
+the loop-filter stage. That add is a Kogge-Stone adder (``ous_prefix_add``,
+the one acquisition uses), because synthesis builds a plain ``+`` as a
+ripple chain that leaves too little of the stage for the clamps and the
+shifter. The sum needs 26 bits, because ``|S_i|`` is at most
 ``14 * 512 = 7168`` and three products of at most ``512 * 7168`` stay below
 ``2^24``.
 
@@ -128,7 +131,7 @@ stage work on the longest path
       levels
 3     three carry-save levels, a 15-bit add, partial products and eight
       carry-save levels
-4     26-bit add, clamp, five-level shifter and clamp
+4     26-bit prefix add, clamp, five-level shifter and clamp
 ===== ================================================================
 
 The chain in stage 2 is the recurrence, and it is also the longest part of
