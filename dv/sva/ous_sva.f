@@ -7,3 +7,6 @@ dv/sva/ous_tl_chk.sv
 dv/sva/ous_sm_chk.sv
 dv/sva/ous_pck_chk.sv
 dv/sva/ous_acq_chk.sv
+dv/sva/ous_nco_coast_chk.sv
+dv/sva/ous_ctl_stage_chk.sv
+dv/sva/ous_pck_fifo_chk.sv
