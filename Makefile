@@ -63,15 +63,16 @@ include dv/tb/model/model.mk
 include dv/tb/tb.mk
 include dv/tb/targets/targets.mk
 include formal/pck/formal.mk
+include formal/formal.mk
 include dv/model/loop.mk
 
-test: test-itp test-pck test-acq test-model test-top test-top-2r targets targets-2r formal-pck
+test: test-itp test-pck test-acq test-model test-top test-top-2r targets targets-2r formal
 
 clean:
 	rm -rf $(BUILD)
 
 # Everything CI runs, with one closing count
-CI_TARGETS := lint elab test-model test-itp test-pck test-acq formal-pck test-top test-top-2r targets-selftest \
+CI_TARGETS := lint elab test-model test-itp test-pck test-acq formal test-top test-top-2r targets-selftest \
 	targets targets-2r targets-2r-acq coverage mutants
 
 .PHONY: ci
