@@ -82,9 +82,16 @@ cover points of the test plan      ``make coverage`` (in CI) measured 93.8% of
                                    points are not tied to that figure.
 make pnr, equivalence of the       Not run. Only synthesis and its timing have
 routed netlist, gate-level test    been run (``make synth``).
-formal proofs beyond the packer    Not written. The packer's size and drain
-                                   properties are bounded at 14 and 16 cycles;
-                                   order is proved for every depth.
+bounded proofs                     The packer's size and drain tasks of
+                                   ``make formal`` are bounded at 14 and 16
+                                   cycles. Every other proof there holds for
+                                   every depth.
+checkers of the proofs on faults   ``ous_nco_coast_chk``,
+                                   ``ous_ctl_stage_chk`` and
+                                   ``ous_pck_fifo_chk`` pass in the top-level
+                                   tests, but no planted fault has been run
+                                   against them in simulation. Their proofs
+                                   were run against planted faults.
 mutant row 28                      Stale. Its line, the reset branch of the
                                    S4 registers of ``ous_acq_block`` (old line
                                    541), moved to line 332 when the adders and

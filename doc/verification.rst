@@ -75,7 +75,10 @@ rules, FIFO never written full or read empty, TLAST count against closes,
 at most one sync verdict per sector, in the equalizer the taps frozen 33
 cycles after a beat with hold and still while LMS_EN is clear, and on
 ``ous_2r`` the joint equalizer bus three cycles behind the slots with every
-joint sample recomputed from the taps.
+joint sample recomputed from the taps. Three more checkers carry the
+properties that the proofs below establish: the coast invariant of the NCO
+(``ous_nco_coast_chk``), the zone banks and staging of ``ous_ctl``
+(``ous_ctl_stage_chk``) and the output FIFO (``ous_pck_fifo_chk``).
 
 Each run starts with the reset released and asserts it by an edge after
 two clock edges, with the checkers off until then. From a random register
@@ -130,7 +133,9 @@ make target          what runs                      checks
 ``test-model``       the datapath model self-test   properties that follow from the specification,
                                                     acquisition against real arithmetic, reader
                                                     offsets and the joint equalizer included
-``formal-pck``       the packer proof at 4 lanes    order (unbounded), frame, size and drain
+``formal``           every proof (below), the       each property proved or bounded as stated;
+                     packer's tasks among them      any other status fails
+``formal-pck``       the packer's tasks alone       order (unbounded), frame, size and drain
                                                     (bounded, see the packer note)
 ``targets``          48 seeded sectors with         samples, decisions, baud instants and the
                      acquisition in front           acquisition registers bit-exact against the
@@ -337,6 +342,146 @@ noiseless              19        0.0055 T        0.0111 T  29 ppm       82 ppm
 These are a few sectors, not the requirement's figures, which the target
 harness measures over its seeded sector set. They show the spread that the
 design review expected at 16 dB.
+
+Proofs
+------
+
+``make formal`` runs every proof of the block with SymbiYosys and passes
+only when each one ends with the status PASS. A failed, undecided or
+timed-out proof fails the target, and so does one that leaves no status.
+The four proofs below stop themselves after 10 minutes with the status
+TIMEOUT, and ``make formal`` stops any proof after 15 minutes
+(``FORMAL_LIMIT``). The packer's five tasks are described in the packer
+note, and ``make formal-pck`` still runs them alone.
+
+Our SymbiYosys takes immediate assertions and clocked assertions of one
+expression, not sequences, so each harness in formal/ states its property
+as immediate assertions, and the bound checker in the second table states
+the same property as concurrent SVA. The checkers are listed in
+dv/sva/ous_sva.f, so every top-level test runs them, and
+``ous_pck_fifo_chk`` also runs in the packer's unit bench.
+
+============= =================================== =================== ================== ======
+proof         property                            engine              depth              time
+============= =================================== =================== ================== ======
+``nco``       coast invariant                     k-induction, Yices  every depth (k 4)  2 s
+``ctl_bank``  zone banks around a sector and a    PDR, ABC            every depth        2 s
+              copy
+``ctl_stage`` staging steady under a sector       k-induction, Yices  every depth (k 4)  38 s
+``fifo``      output FIFO: no overflow, no        PDR, ABC            every depth        80 s
+              underflow, order
+============= =================================== =================== ================== ======
+
+The times are from one ``make formal`` run, which took 4 min 26 s with the
+packer's tasks on a machine shared with other jobs.
+
+============= ===================== =========================================
+proof         bound checker         assertions
+============= ===================== =========================================
+``nco``       ``ous_nco_coast_chk`` ``a_coast_step``
+``ctl_bank``  ``ous_ctl_stage_chk`` ``a_sector_bank``, ``a_copy_no_write``,
+                                    ``a_copy_bank``
+``ctl_stage`` ``ous_ctl_stage_chk`` ``a_stage_steady``
+``fifo``      ``ous_pck_fifo_chk``  ``a_no_overflow``, ``a_no_underflow``,
+                                    ``a_count``, ``a_order``
+============= ===================== =========================================
+
+Coast invariant
+~~~~~~~~~~~~~~~
+
+The property is rule 2 of the step update in the datapath specification: at
+the end of a beat with hold the step ``S`` is what it was, unless the beat is
+a start beat. A zone-error beat is not a start beat, so hold freezes the
+step there too. The harness (formal/nco) drives ``lad_sf`` and
+``lad_hold``, reads ``itp_step`` and resets the NCO in the first cycle. It
+connects these ports by name and leaves every other input of ``ous_nco``
+open, and the proof script turns open inputs into values that the solver
+picks freely in every cycle. Loop results, hand-offs, epochs and zone steps
+therefore arrive in any order and at any value. A later NCO with more
+inputs runs under the same harness unchanged, as long as the beat flags
+and the step keep their names, and a renamed one stops the proof with an
+error rather than a pass.
+
+Zone banks and staging
+~~~~~~~~~~~~~~~~~~~~~~
+
+The requirement asks for 16 double-buffered zone sets. The interface
+specification turns that into rules: the bus reaches only the shadow bank
+of a zone, a commit flips ZONE_ACTIVE and so makes the zone change whole,
+the staging copy reads the live bank while every bus access waits, and the
+units capture the staging at their own start beats, which the capture
+lock keeps steady for OUS_CAPTURE_LOCK (40) cycles after a start without
+zone error. A sector must therefore run on the words of one bank as they
+were when they were copied. We prove three properties:
+
+1. From a start beat without zone error until the end beat of that sector,
+   a bus write reaches the bank that the staging was copied from only once
+   a commit of that zone has made the bank the shadow bank.
+2. While a copy runs, no bus write reaches the zone table and ZONE_ACTIVE
+   does not change, so the staging holds one bank, whole.
+3. From the start beat until the capture lock has run out and the sector
+   has ended at the sequencer, the staging does not change.
+
+A shorter statement, that the bank a running sector was staged from is
+never written until the sector ends, is stronger than the specification.
+A commit of the staged zone in the middle of a sector is allowed (it only
+makes the staging stale, see Where requests meet), and from then on the
+old bank is the shadow bank, which software may rewrite. The running
+sector is not affected, because its units took their fields from the
+staging inside the capture lock and the staging does not change until the
+lock has run out (property 3). Property 1 holds without that exception for
+every sector with no commit of its zone.
+
+The harness (formal/ctl) drives the read gate, reads ``ctl_sf`` and the
+staging, and leaves APB, the zone select and the status inputs free, so
+the solver writes, commits and invalidates zones at will. The zone table
+RAM is replaced by a model whose read data is free
+(formal/ctl/zone_ram_free.v), which stands for every table content at
+once. Properties 1 and 2 look at the RAM port, the copy signals and
+ZONE_ACTIVE inside ``ous_ctl``. Property 3 compares one staging word,
+which the solver picks at each start beat, with its value at that beat.
+It carries helper assertions on the sequencer's lock counter, gate and
+copy state, proved in the same run, that make it inductive at depth 4. PDR
+alone had proved it for one fixed word in 4 min 43 s, too slow for CI. The
+harness uses these internal names of ``ous_ctl`` and ``ous_ctl_seq``, so a
+renamed signal stops the proof with an error.
+
+Output FIFO
+~~~~~~~~~~~
+
+The harness (formal/fifo) runs ``ous_pck`` at four lanes with a FIFO of
+four beats and every input free, so the packer writes its FIFO in any
+pattern it can make. It proves that the packer never writes a full FIFO,
+that TVALID is high only when the FIFO holds a beat, and that the count is
+the writes less the reads and never above four. For order, the solver
+picks one write, and that beat must leave as the read with the same
+number, unchanged. Because the pick is free, this covers every beat, and
+with the count it shows that no beat is lost, duplicated or reordered.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each proof was run on a scratch copy of the RTL with one planted fault.
+None of these copies is in the repository.
+
+============= ================================================= =================================
+proof         fault                                             result
+============= ================================================= =================================
+``nco``       a loop update applies on a beat with hold         FAIL at step 3
+``ctl_bank``  bus writes go to the live bank                    FAIL (property 1) at step 39
+``ctl_bank``  an access completes while a copy runs             FAIL (property 2) at step 2
+``ctl_stage`` a copy may start under the capture lock           UNKNOWN, as a helper fails
+                                                                the induction step
+``fifo``      the packer writes a full FIFO                     FAIL (overflow) at step 6
+``fifo``      the FIFO's head bypass is removed                 FAIL (order) at step 5
+============= ================================================= =================================
+
+The staging fault leaves no counterexample within the proof's depth of 4,
+because a sector can start only after a copy of 33 cycles. The proof
+still fails, since its status is not PASS. Run as a bounded check with
+ABC's BMC to depth 60 and without the helpers, the same copy fails the
+staging property itself at step 41, when the copy under the lock rewrites
+the word the solver picked.
 
 Mutation testing
 ----------------
