@@ -299,7 +299,13 @@ def prove_qualified(row, module, work, gate_file, valid):
     root = os.getcwd()
     include = os.path.join(root, "rtl", "include")
     gold_file = os.path.join(root, row["file"])
-    ports = module_ports(module, [gold_file], include)
+    # The modules it instantiates, such as the shared adder, read once for both copies
+    others = sorted(
+        os.path.join(root, "rtl", name)
+        for name in os.listdir(os.path.join(root, "rtl"))
+        if name.endswith(".v") and name != os.path.basename(row["file"])
+    )
+    ports = module_ports(module, [gold_file] + others, include)
     if not any(name == valid and direction == "output" for name, direction, _ in ports):
         print(f"mutant {row['id']}: {module} has no output {valid}")
         return 1
@@ -339,7 +345,7 @@ def prove_qualified(row, module, work, gate_file, valid):
     job = os.path.join(work, "job.sby")
     with open(job, "w") as handle:
         handle.write("[options]\nmode prove\ndepth 24\n\n[engines]\nsmtbmc bitwuzla\nabc pdr\n\n[script]\n")
-        handle.write(f"read_verilog -I {include} {gold_file} {gate_file}\n")
+        handle.write(f"read_verilog -I {include} {gold_file} {gate_file} {' '.join(others)}\n")
         handle.write(f"read_verilog -formal -sv {miter}\n")
         # Logic the two copies share is merged first, so the solvers see only
         # the cone that the mutant changed
