@@ -440,7 +440,7 @@ RAM is replaced by a model whose read data is free
 once. Properties 1 and 2 look at the RAM port, the copy signals and
 ZONE_ACTIVE inside ``ous_ctl``. Property 3 compares one staging word,
 which the solver picks at each start beat, with its value at that beat.
-It carries helper assertions on the sequencer's lock counter, gate and
+It carries auxiliary invariants on the sequencer's lock counter, gate and
 copy state, proved in the same run, that make it inductive at depth 4. PDR
 alone had proved it for one fixed word in 4 min 43 s, too slow for CI. The
 harness uses these internal names of ``ous_ctl`` and ``ous_ctl_seq``, so a
@@ -470,7 +470,7 @@ proof         fault                                             result
 ``nco``       a loop update applies on a beat with hold         FAIL at step 3
 ``ctl_bank``  bus writes go to the live bank                    FAIL (property 1) at step 39
 ``ctl_bank``  an access completes while a copy runs             FAIL (property 2) at step 2
-``ctl_stage`` a copy may start under the capture lock           UNKNOWN, as a helper fails
+``ctl_stage`` a copy may start under the capture lock           UNKNOWN, as an invariant fails
                                                                 the induction step
 ``fifo``      the packer writes a full FIFO                     FAIL (overflow) at step 6
 ``fifo``      the FIFO's head bypass is removed                 FAIL (order) at step 5
@@ -479,7 +479,7 @@ proof         fault                                             result
 The staging fault leaves no counterexample within the proof's depth of 4,
 because a sector can start only after a copy of 33 cycles. The proof
 still fails, since its status is not PASS. Run as a bounded check with
-ABC's BMC to depth 60 and without the helpers, the same copy fails the
+ABC's BMC to depth 60 and without the invariants, the same copy fails the
 staging property itself at step 41, when the copy under the lock rewrites
 the word the solver picked.
 

@@ -122,7 +122,7 @@ module ctl_formal (
 
   assign window = open || (lock_left != 0);
 
-  // Sequencer state, for the helpers only
+  // Sequencer state, for the auxiliary invariants only
   logic [LOCK_W-1:0] seq_lock;
   logic seq_open;
   logic seq_gate_q;
@@ -161,9 +161,9 @@ module ctl_formal (
       // The staging a sector captures stays put under it
       if (window && !good_start) assert (word_now == word_at_start);
 
-      // Helpers for the induction, on the sequencer's own lock, gate and
-      // copy state: the lock counts with our window, and no copy runs
-      // while the lock is on or the sector is open at the sequencer.
+      // Auxiliary invariants for the induction, on the sequencer's own
+      // lock, gate and copy state. The lock counts with our window, and no
+      // copy runs while the lock is on or the sector is open there.
       if (good_start) assert (seq_lock == LOCK_W'(LOCK));
       else assert (seq_lock == lock_left);
       if (seq_lock != 0 || seq_open) assert (!seq_copy_run);
