@@ -71,9 +71,16 @@ netlist and of ous_2r              of ous_1r only, with zero delays and no
                                    timing checks. No routed netlist exists
                                    yet, and the netlist of ous_2r is not
                                    simulated.
-formal proofs beyond the packer    Not written. The packer's size and drain
-                                   properties are bounded at 14 and 16 cycles;
-                                   order is proved for every depth.
+bounded proofs                     The packer's size and drain tasks of
+                                   ``make formal`` are bounded at 14 and 16
+                                   cycles. Every other proof there holds for
+                                   every depth.
+checkers of the proofs on faults   ``ous_nco_coast_chk``,
+                                   ``ous_ctl_stage_chk`` and
+                                   ``ous_pck_fifo_chk`` pass in the top-level
+                                   tests, but no planted fault has been run
+                                   against them in simulation. Their proofs
+                                   were run against planted faults.
 Murphi models of the protocol      Not written. The block's main job is not a
                                    coherence or link protocol.
 ous_2r under Verilator             The ous_2r testbench passes Verilator's lint
@@ -86,11 +93,6 @@ ous_2r under Verilator             The ous_2r testbench passes Verilator's lint
 Weaknesses
 ----------
 
-- The parallel-prefix adder is written out as a function in several
-  modules (``ous_acq_block``, ``ous_acq_est``, ``ous_acq_cordic``,
-  ``ous_tl_filter``) instead of one shared module with a width parameter.
-  The copies are the same logic and are covered by their units' tests, but
-  a fix to one must be made in all of them.
 - Readback sectors of the top-level tests place bit 0 on an NCO instant,
   as the target harness did before it started sectors at a random phase.
   Their sync-mark counts therefore do not show how often a sector at a
