@@ -7,3 +7,9 @@ dv/sva/ous_tl_chk.sv
 dv/sva/ous_sm_chk.sv
 dv/sva/ous_pck_chk.sv
 dv/sva/ous_acq_chk.sv
+dv/sva/ous_ctl_cov.sv
+dv/sva/ous_itp_cov.sv
+dv/sva/ous_tl_cov.sv
+dv/sva/ous_sm_cov.sv
+dv/sva/ous_pck_cov.sv
+dv/sva/ous_acq_cov.sv
