@@ -108,7 +108,7 @@ Test suites
 ==================== ============================== =================================================
 make target          what runs                      checks
 ==================== ============================== =================================================
-``test-top``         45 top-level runs of ous_1r    every stream beat, register read and status bit
+``test-top``         46 top-level runs of ous_1r    every stream beat, register read and status bit
                      on fixed seeds, two of them    against the models, with the bound checkers on
                      from a random register state
 ``test-top-vlt``     the same runs under Verilator  as above, with line coverage
@@ -118,8 +118,8 @@ make target          what runs                      checks
                                                     against an independent model
 ``test-pck``         22 unit runs of ous_pck        every stream beat and event against an
                                                     independent model
-``test-top-2r``      17 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
-                     its own tests, ten ous_1r
+``test-top-2r``      18 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
+                     its own tests, eleven ous_1r
                      tests and one run from a
                      random register state
 ``test-top-2r-full`` 36 runs of ous_2r, every       as above (not in CI)
@@ -233,6 +233,9 @@ acq_short      sectors of 1, 12 and 27 beats end before the hand-off: the failur
 acq_fields     63 sectors with windows of 1 to 63 blocks of 4 bauds and lags of
                1 to 15, so that every entry of the estimate's reciprocal tables
                is used; the accepted block count follows the window rules
+cover_zones    a short open-loop sector on each of the 16 zones, each with its
+               own step and each a zone switch: baud counts from the NCO model,
+               no sector bad
 ============== ===================================================================
 
 The output SNR of ``lms_pw50`` is measured on the channel's written bits:
@@ -285,8 +288,8 @@ random_2r      random sectors as ``random``, with random offsets, amplitudes,
 The ous_1r tests that ``test-top-2r`` runs on ``ous_2r`` are ``regs``,
 ``zero_phase``, ``seven``, ``osr125``, ``osr333``, ``phase_clamp``,
 ``loop_latency`` (which expects 12 beats from NCO to NCO and 8 cycles from
-interpolator output to NCO), ``hold``, ``random``, ``reset_mid`` and
-``random_init``. ``test-top-2r-full`` adds the rest.
+interpolator output to NCO), ``hold``, ``random``, ``reset_mid``,
+``cover_zones`` and ``random_init``. ``test-top-2r-full`` adds the rest.
 
 Acquisition unit bench
 ----------------------

@@ -1483,6 +1483,7 @@ class ous_tests;
   `include "ous_tests_lms.svh"
   `include "ous_tests_acq.svh"
   `include "ous_tests_2r.svh"
+  `include "ous_tests_cover.svh"
 
   // ---------------------------------------------------------------------
 
@@ -1530,6 +1531,7 @@ class ous_tests;
       "acq_none": t_acq_none();
       "acq_short": t_acq_short();
       "acq_fields": t_acq_fields();
+      "cover_zones": t_cover_zones();
       default: known = 1'b0;
     endcase
     if (known || OUS_TB_READERS < 2) return;

@@ -17,6 +17,7 @@ TB_RUNS := regs:1 zero_phase:2 seven:3 sync_window:4 sync_end:5 osr125:6 osr200:
 	acq_latency:41 acq_jump:42 acq_hold:43 acq_asperity:44 acq_gap:45 acq_half:46 acq_none:47 \
 	acq_short:48 acq_fields:49
 TB_RAND_RUNS := random_init:31 random_init:40
+TB_RUNS += cover_zones:61
 
 # ous_2r: its own tests, then the ous_1r tests that apply to two readers.
 # CI runs TB2_RUNS; TB2_FULL_RUNS adds the rest of the ous_1r set.
@@ -27,6 +28,7 @@ TB2_OWN_RUNS := offsets:41 offset_wrap:42 lane7_offset:43 asperity_one:44 lookah
 	random_2r:47
 TB2_RUNS := $(TB2_OWN_RUNS) regs:1 zero_phase:2 seven:3 osr125:6 osr333:8 phase_clamp:15 \
 	loop_latency:16 hold:20 random:17 reset_mid:14
+TB2_RUNS += cover_zones:61
 TB2_RAND_RUNS := random_init:31
 TB2_FULL_RUNS := $(TB2_RUNS) sync_window:4 sync_end:5 osr200:7 osr_switch:9 conflicts:10 \
 	backpressure:11 long_stall:12 close_lost:13 random:18 seq_stress:1 copy_edges:19 \
