@@ -83,11 +83,6 @@ ci:
 mutants:
 	@python3 scripts/mutants.py run
 
-# Line and branch coverage of the RTL by the top-level tests under Verilator
-.PHONY: coverage
-coverage: test-top-vlt
-	@python3 scripts/coverage_summary.py $(BUILD)/tb_vlt/coverage.dat 90
-
 # Equivalence proof of one mutant row against its module: make mutant-prove ID=n,
 # with VALID=output to compare the other outputs only while that one is high
 .PHONY: mutant-prove

@@ -69,17 +69,41 @@ sync index exact in 1,603, tracking RMS met in 87. Its loop runs on the
 one-reader gains with a delay of 12 beats instead of 9, which the harness
 has not retuned, and its acquisition targets are not measured.
 
+Line coverage of ``ous_2r`` is 89.2% (576 of 646 points, ``make
+coverage``), below the 90% goal, so that target fails. Eight lines of
+ous_tl_csa are executed by no instance of the module in either top, and
+they make 64 of the 70 missed points on ``ous_2r`` (24 of 35 on ``ous_1r``,
+which meets the goal at 93.8%). No exclusion is made for them, because the
+reason they never run has not been established from the specification. The
+other six points are in acquisition.
+
 Checks not run
 --------------
 
 ================================== ============================================
 check                              reason
 ================================== ============================================
-cover points of the test plan      ``make coverage`` (in CI) measured 93.8% of
-                                   the RTL's line points and 98.0% of its
-                                   branch points on ``ous_1r``, with no
-                                   exclusions, but the test plan's cover
-                                   points are not tied to that figure.
+acquisition failures on ous_2r     The cover points of the three acquisition
+                                   failures are required on ``ous_1r`` only.
+                                   The tests that reach them (``acq_none``,
+                                   ``acq_short``, ``acq_hold``) fail on
+                                   ``ous_2r`` (run by hand on the coverage
+                                   build, ``build/tb_2r_vlt/obj/tb
+                                   +TEST=acq_none +SEED=47``) and are not in
+                                   its lists. In
+                                   ``acq_none`` and ``acq_short`` the failure
+                                   sets ACQ_FAIL, but the TLAST beat has no bad
+                                   flag and SECTOR_INFO bit 19 reads 0, where
+                                   the datapath specification makes every
+                                   failed sector bad. ``acq_hold`` and
+                                   ``acq_latency`` expect the one-reader
+                                   hand-off beat, ``acq_half`` an angle that
+                                   two readers do not give exactly, and
+                                   ``acq_asperity`` fails at the deadline on
+                                   two readers. ``lms_regs``
+                                   expects the ous_1r register map, and
+                                   ``lms_hold`` stops on the equalizer
+                                   checker's hold assertion for reader 1.
 make pnr, equivalence of the       Not run. Only synthesis and its timing have
 routed netlist, gate-level test    been run (``make synth``).
 formal proofs beyond the packer    Not written. The packer's size and drain
@@ -87,11 +111,6 @@ formal proofs beyond the packer    Not written. The packer's size and drain
                                    order is proved for every depth.
 Murphi models of the protocol      Not written. The block's main job is not a
                                    coherence or link protocol.
-ous_2r under Verilator             The ous_2r testbench passes Verilator's lint
-                                   but is not built or run there, so
-                                   ``test-top-vlt`` and ``coverage`` measure
-                                   ous_1r only, and the joint equalizer and
-                                   the second bank have no coverage figure.
 ================================== ============================================
 
 Weaknesses

@@ -111,9 +111,13 @@ make target          what runs                      checks
 ``test-top``         46 top-level runs of ous_1r    every stream beat, register read and status bit
                      on fixed seeds, two of them    against the models, with the bound checkers on
                      from a random register state
-``test-top-vlt``     the same runs under Verilator  as above, with line coverage
-``coverage``         ``test-top-vlt`` and a         at least 90% of the RTL's line and branch
-                     summary of its coverage        points (93.8% and 98.0% in the last run)
+``test-top-vlt``     the same runs under Verilator  as above, with coverage
+``test-top-2r-vlt``  the runs of ``test-top-2r``    as above
+                     under Verilator, and nine
+                     more (see Coverage)
+``coverage``         both of the above, then a      at least 90% of the RTL's line and branch
+                     summary of their coverage      points on each top, and every cover point of
+                                                    the test plan (see Coverage)
 ``test-itp``         16 unit runs of ous_itp        every slot, lane, mu, index, epoch, P, C and S
                                                     against an independent model
 ``test-pck``         22 unit runs of ous_pck        every stream beat and event against an
@@ -340,6 +344,103 @@ noiseless              19        0.0055 T        0.0111 T  29 ppm       82 ppm
 These are a few sectors, not the requirement's figures, which the target
 harness measures over its seeded sector set. They show the spread that the
 design review expected at 16 dB.
+
+Coverage
+--------
+
+``make coverage`` builds each top-level testbench once under Verilator,
+with line and branch coverage and the cover properties of dv/sva, and runs
+it over its top's test list. On ``ous_1r`` these are the runs of
+``test-top``. On ``ous_2r`` they are the runs of ``test-top-2r`` with nine
+ous_1r tests added: ``sync_window``, ``close_lost`` and ``step_sat``,
+because no other two-reader run reaches the sync window edges, the FIFO
+limits or the step clamp, and ``acq_jump``, ``acq_gap``, ``acq_fields``,
+``lms_pw50``, ``lms_off`` and ``lms_zone``, the acquisition and LMS tests
+that pass on two readers. The runs from a random register state use the same build with
+``+verilator+rand+reset+2``, and the others start from zeros. The two
+builds are separate make targets, so ``make -j2 coverage`` runs them side by
+side, and the runs of both tops then share one pool of ``TB_JOBS``
+processes.
+
+The summary (scripts/coverage_summary.py) counts the points of the files
+under rtl/ alone. A line or branch point counts once per instance, as
+Verilator writes it, and each top must reach 90% of its line points and 90%
+of its branch points. The merged figure counts each source position once,
+as hit when any instance in either top hits it, and is reported but not
+gated. No point is excluded. The testbench and the checkers are compiled
+with coverage off (dv/tb/coverage.vlt), which keeps their points out of the
+data and shortens the build.
+
+The figures of the last ``make -j2 coverage`` run are below. It took 15
+minutes 20 seconds of wall time on the shared 8-core machine under a load of
+about 20, nearly all of it in the two builds. Every run takes less than a
+second, apart from ``random`` (5 to 8 seconds) and ``acq_fields`` (2 to 4).
+
+========================= =================== ===================
+top                       line points         branch points
+========================= =================== ===================
+``ous_1r``                532 of 567, 93.8%   586 of 598, 98.0%
+``ous_2r``                576 of 646, 89.2%   624 of 636, 98.1%
+both, by source position  548 of 561, 97.7%   598 of 606, 98.7%
+========================= =================== ===================
+
+``ous_2r`` misses the line goal, so the target fails. Of its 70 missed line
+points, 64 are the same eight lines of ous_tl_csa, which no instance of that
+module executes in either top (Verilator keeps them as eight points in each
+of its eight instance groups in ``ous_2r``, and three in ``ous_1r``). The
+other six are in acquisition.
+
+Cover points
+~~~~~~~~~~~~
+
+Each cover point of the test plan is a named cover property in a cover
+module bound to its unit (dv/sva/ous_*_cov.sv), so the simulator runs them
+as well. The counts that gate are Verilator's. The summary reads the table
+below, names each point by its unit and label (``pck.overflow`` is the
+label ``overflow`` of the cover module bound to ous_pck), prints its count
+on every top the table names with the runs that hit it, and fails a point
+that is missing or has a count of 0 there. A range such as ``{0..7}``
+stands for one point per index. Verilator merges the cover properties of a
+generate loop into one point, so every indexed point is written out. The
+three acquisition failures are required on ``ous_1r`` only, because the
+tests that reach them do not pass on ``ous_2r`` (see the known issues).
+
+================================ ====== ==============================================
+point                            tops   case
+================================ ====== ==============================================
+itp.phase_zero                   both   an active beat whose first instant is exactly
+                                        on lane 0 with P = 0
+pck.seven_then_none              both   seven bauds into the packer in one cycle and
+                                        none in the next
+acq.hold_in_acquisition          both   hold on an active beat that acquisition still
+                                        examines (an asperity in the preamble)
+sm.sync_first_baud               both   a mark accepted at the window's first baud
+sm.sync_last_baud                both   a mark accepted at the window's last baud
+itp.offset_wrap_reader{0..1}     ous_2r an instant of each reader whose mu plus its
+                                        offset fraction carries into the next sample
+tl.gear{0..2}                    both   an active beat in gear 0, 1 and 2
+tl.shift_gear0_gear1             both   gear 0 to 1 between two beats of a sector
+tl.shift_gear1_gear2             both   gear 1 to 2 between two beats of a sector
+acq.handoff                      both   readback of a hand-off
+acq.fail_deadline                ous_1r readback of a failure at the deadline
+acq.fail_magnitude               ous_1r readback of a failure on low ``MAG``
+acq.fail_sector_end              ous_1r readback of a failure at the sector end
+ctl.zone{0..15}                  both   a sector started without zone error on each
+                                        zone
+ctl.zone_switch                  both   a sector on another zone than the one before
+pck.fifo_full                    both   64 beats in the FIFO
+pck.overflow                     both   OVERFLOW raised
+pck.pending_saturated            both   255 closes pending
+pck.close_lost                   both   CLOSE_LOST raised
+itp.step_sat                     both   STEP_SAT raised
+pck.tkeep{0..7}                  both   a TLAST beat with 0 to 7 samples transferred
+pck.close_backpressure           both   a TLAST beat held on the port by TREADY low
+================================ ====== ==============================================
+
+In the same run every point of the table was hit on every top it names.
+Zones 6 to 15 are reached by ``cover_zones`` alone, each sync window edge by
+one mark of ``sync_window``, and the FIFO limits by ``close_lost``,
+``long_stall`` and ``close_hole`` (``close_lost`` alone on ``ous_2r``).
 
 Mutation testing
 ----------------

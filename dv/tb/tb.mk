@@ -84,41 +84,101 @@ test-top-2r:
 test-top-2r-full:
 	$(call tb_suite,$(TB2_FILES),$(TB2_BUILD)/full,$(TB2_DUT),$(TB2_FULL_RUNS),$(TB2_RAND_RUNS) random_init:40)
 
-# Verilator: one coverage build, one build from a random initial state
+# Verilator: one coverage build per top. The runs from a random register
+# state use the same build with +verilator+rand+reset+2, and the others
+# start from zeros.
 TB_VLT_FLAGS := --binary --timing --assert --timescale 1ns/1ps --coverage-line --coverage-user \
-	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -j $(TB_JOBS) --top-module $(TB_TOP)
+	--x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -j $(TB_JOBS) --top-module $(TB_TOP) \
+	$(TB_DIR)/coverage.vlt
+TB2_VLT_BUILD := $(BUILD)/tb_2r_vlt
 
+# Runs of each top: those of test-top and test-top-2r, and on ous_2r the
+# ous_1r tests that reach the sync window edges, the FIFO limits, the step
+# clamp, and acquisition and LMS with two readers
+TB_VLT_RUNS = $(TB_RUNS)
+TB_VLT_RAND_RUNS = $(TB_RAND_RUNS)
+TB2_VLT_RUNS = $(TB2_RUNS) sync_window:4 close_lost:13 step_sat:21 acq_jump:42 acq_gap:45 \
+	acq_fields:49 lms_pw50:42 lms_off:45 lms_zone:46
+TB2_VLT_RAND_RUNS = $(TB2_RAND_RUNS)
+
+# One run: prints its verdict and adds it to the verdicts of its build.
+# Arguments: test:seed, plain or rand, build folder.
 define tb_vlt_one
-test=$${1%%:*}; seed=$${1##*:}; mode=$$2; log=$(TB_VLT_BUILD)/$$test-$$seed.log; \
-bin=$(TB_VLT_BUILD)/obj/tb; extra=""; \
-if [ "$$mode" = rand ]; then bin=$(TB_VLT_BUILD)/obj_rand/tb; extra="+verilator+rand+reset+2"; fi; \
-$$bin +TEST=$$test +SEED=$$seed +verilator+seed+$$seed $$extra \
-  +verilator+coverage+file+$(TB_VLT_BUILD)/cov-$$test-$$seed.dat >$$log 2>&1; \
+test=$${1%%:*}; seed=$${1##*:}; mode=$$2; build=$$3; log=$$build/$$test-$$seed.log; \
+extra=""; [ "$$mode" = rand ] && extra="+verilator+rand+reset+2"; \
+$$build/obj/tb +TEST=$$test +SEED=$$seed +verilator+seed+$$seed $$extra \
+  +verilator+coverage+file+$$build/cov-$$test-$$seed.dat >$$log 2>&1; \
 status=$$?; \
 if [ $$status -eq 0 ] && grep -q "^PASS $$test seed $$seed" $$log; then \
-  echo "PASS $$test seed $$seed"; \
+  verdict="PASS $$test seed $$seed"; \
 else \
-  echo "FAIL $$test seed $$seed ($$log)"; \
-  grep -q -E "^(FAIL|ERROR|%Error)" $$log && grep -m 3 -E "^(FAIL|ERROR|%Error)" $$log | sed 's/^/    /' || tail -n 5 $$log | sed 's/^/    /'; \
-fi
+  verdict="FAIL $$test seed $$seed ($$log)"; \
+fi; \
+echo "$$verdict" >> $$build/verdicts.txt; echo "$$verdict"; \
+case "$$verdict" in FAIL*) \
+  grep -q -E "^(FAIL|ERROR|%Error)" $$log && grep -m 3 -E "^(FAIL|ERROR|%Error)" $$log | sed 's/^/    /' || tail -n 5 $$log | sed 's/^/    /';; \
+esac
 endef
 export TB_VLT_ONE_SCRIPT = $(tb_vlt_one)
 
-test-top-vlt:
-	@mkdir -p $(TB_VLT_BUILD)
-	@rm -f $(TB_VLT_BUILD)/verdicts.txt $(TB_VLT_BUILD)/cov-*.dat
-	@verilator $(TB_VLT_FLAGS) -f $(TB_FILES) -Mdir $(TB_VLT_BUILD)/obj -o tb \
-	  > $(TB_VLT_BUILD)/build.log 2>&1 || { tail -n 40 $(TB_VLT_BUILD)/build.log; echo "0 passed, 1 failed"; exit 1; }
-	@verilator $(TB_VLT_FLAGS) --x-assign unique --x-initial unique -f $(TB_FILES) \
-	  -Mdir $(TB_VLT_BUILD)/obj_rand -o tb \
-	  > $(TB_VLT_BUILD)/build_rand.log 2>&1 || { tail -n 40 $(TB_VLT_BUILD)/build_rand.log; echo "0 passed, 1 failed"; exit 1; }
-	@( for run in $(TB_RUNS); do echo "$$run plain"; done; \
-	   for run in $(TB_RAND_RUNS); do echo "$$run rand"; done ) | \
-	  xargs -P $(TB_JOBS) -L 1 bash -c "$$TB_VLT_ONE_SCRIPT" tb_vlt_one | tee $(TB_VLT_BUILD)/verdicts.txt
-	@verilator_coverage --write $(TB_VLT_BUILD)/coverage.dat $(TB_VLT_BUILD)/cov-*.dat \
-	  > $(TB_VLT_BUILD)/coverage.txt 2>&1 || true
-	@pass=$$(grep -c '^PASS' $(TB_VLT_BUILD)/verdicts.txt); fail=$$(grep -c '^FAIL' $(TB_VLT_BUILD)/verdicts.txt); \
-	  total=$$(( $(words $(TB_RUNS)) + $(words $(TB_RAND_RUNS)) )); \
-	  fail=$$(( total - pass )); \
-	  echo "$$pass passed, $$fail failed"; \
-	  [ $$fail -eq 0 ]
+# $(call tb_vlt_build,FILES,BUILD): the build of one top
+define tb_vlt_build
+	@mkdir -p $(2)
+	@rm -f $(2)/verdicts.txt $(2)/cov-*.dat $(2)/coverage.dat
+	@verilator $(TB_VLT_FLAGS) -f $(1) -Mdir $(2)/obj -o tb > $(2)/build.log 2>&1 || \
+	  { tail -n 40 $(2)/build.log; echo "FAIL build of $(1) ($(2)/build.log)"; exit 1; }
+endef
+
+# $(call tb_vlt_list,BUILD,RUNS,RAND_RUNS): the run lines of one top
+tb_vlt_list = for run in $(2); do echo "$$run plain $(1)"; done; \
+	for run in $(3); do echo "$$run rand $(1)"; done;
+
+# $(call tb_vlt_count,NAME,BUILD,RUNS,RAND_RUNS): merged coverage and one
+# count for a top; a run without a verdict fails
+define tb_vlt_count
+verilator_coverage --write $(2)/coverage.dat $(2)/cov-*.dat > $(2)/coverage.txt 2>&1 || \
+  echo "FAIL $(1): coverage files not merged ($(2)/coverage.txt)"; \
+touch $(2)/verdicts.txt; \
+pass=$$(grep -c '^PASS' $(2)/verdicts.txt); \
+for run in $(3) $(4); do \
+  grep -q -E "^(PASS|FAIL) $${run%%:*} seed $${run##*:}( |$$)" $(2)/verdicts.txt || \
+    echo "FAIL $$run on $(1): no verdict"; \
+done; \
+total=$$(( $(words $(3)) + $(words $(4)) )); \
+echo "$(1) under Verilator: $$pass passed, $$(( total - pass )) failed"; \
+[ $$pass -eq $$total ]
+endef
+
+.PHONY: tb-vlt-build tb2-vlt-build test-top-2r-vlt coverage
+
+tb-vlt-build:
+	$(call tb_vlt_build,$(TB_FILES),$(TB_VLT_BUILD))
+
+tb2-vlt-build:
+	$(call tb_vlt_build,$(TB2_FILES),$(TB2_VLT_BUILD))
+
+test-top-vlt: tb-vlt-build
+	@( $(call tb_vlt_list,$(TB_VLT_BUILD),$(TB_VLT_RUNS),$(TB_VLT_RAND_RUNS)) ) | \
+	  xargs -P $(TB_JOBS) -L 1 bash -c "$$TB_VLT_ONE_SCRIPT" tb_vlt_one
+	@$(call tb_vlt_count,$(TB_DUT),$(TB_VLT_BUILD),$(TB_VLT_RUNS),$(TB_VLT_RAND_RUNS))
+
+test-top-2r-vlt: tb2-vlt-build
+	@( $(call tb_vlt_list,$(TB2_VLT_BUILD),$(TB2_VLT_RUNS),$(TB2_VLT_RAND_RUNS)) ) | \
+	  xargs -P $(TB_JOBS) -L 1 bash -c "$$TB_VLT_ONE_SCRIPT" tb_vlt_one
+	@$(call tb_vlt_count,$(TB2_DUT),$(TB2_VLT_BUILD),$(TB2_VLT_RUNS),$(TB2_VLT_RAND_RUNS))
+
+# Coverage of both tops: the two builds (in parallel under make -j), every
+# run of both in one pool of TB_JOBS, then lines, branches and the cover
+# points of the test plan by name. Failed runs fail the target, after the
+# summary.
+coverage: tb-vlt-build tb2-vlt-build
+	@( $(call tb_vlt_list,$(TB_VLT_BUILD),$(TB_VLT_RUNS),$(TB_VLT_RAND_RUNS)) \
+	   $(call tb_vlt_list,$(TB2_VLT_BUILD),$(TB2_VLT_RUNS),$(TB2_VLT_RAND_RUNS)) ) | \
+	  xargs -P $(TB_JOBS) -L 1 bash -c "$$TB_VLT_ONE_SCRIPT" tb_vlt_one
+	@runs=0; \
+	( $(call tb_vlt_count,$(TB_DUT),$(TB_VLT_BUILD),$(TB_VLT_RUNS),$(TB_VLT_RAND_RUNS)) ) || runs=1; \
+	( $(call tb_vlt_count,$(TB2_DUT),$(TB2_VLT_BUILD),$(TB2_VLT_RUNS),$(TB2_VLT_RAND_RUNS)) ) || runs=1; \
+	python3 scripts/coverage_summary.py --goal 90 --plan doc/verification.rst \
+	  $(TB_DUT)=$(TB_VLT_BUILD) $(TB2_DUT)=$(TB2_VLT_BUILD); summary=$$?; \
+	[ $$runs -eq 0 ] && [ $$summary -eq 0 ]
