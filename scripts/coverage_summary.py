@@ -22,12 +22,18 @@ def fields(key):
 
 
 def read_points(path):
-    """Yields (fields, count) for every point of a coverage file."""
+    """(fields, count) of every point of a coverage file, and the number of
+    point lines that could not be read."""
+    points = []
+    unread = 0
     with open(path, errors="replace") as handle:
         for line in handle:
             match = POINT.match(line.rstrip("\n"))
             if match:
-                yield fields(match.group(1)), int(match.group(2))
+                points.append((fields(match.group(1)), int(match.group(2))))
+            elif line.startswith("C "):
+                unread += 1
+    return points, unread
 
 
 def cover_name(point):
@@ -149,7 +155,10 @@ def main():
             print(f"FAIL {top}: no coverage data ({data})")
             failed += 2
             continue
-        points = list(read_points(data))
+        points, unread = read_points(data)
+        if unread:
+            print(f"FAIL {top}: {unread} unreadable lines in {data}")
+            failed += 1
         instance, source = code_figures(points)
         for kind in ("v_line", "v_branch"):
             hit, total = instance[kind]
@@ -183,6 +192,9 @@ def main():
         failed += 1
         plan = {}
     for name, tops in plan.items():
+        if not tops:
+            print(f"FAIL cover {name}: the plan names no top for it")
+            failed += 1
         for top in tops:
             if top not in covers:
                 print(f"FAIL cover {name} on {top}: top not measured")
