@@ -86,11 +86,13 @@ test-top-2r-full:
 
 # Verilator: one coverage build per top. The runs from a random register
 # state use the same build with +verilator+rand+reset+2, and the others
-# start from zeros.
+# start from zeros. The model is compiled without optimization, because
+# the build takes most of the time: on a loaded machine the ous_1r build
+# took 4 minutes instead of 15, and its runs 1.5 minutes instead of 0.5.
 TB_VLT_FLAGS := --binary --timing --assert --timescale 1ns/1ps --coverage-line --coverage-user \
 	--x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -j $(TB_JOBS) --top-module $(TB_TOP) \
-	$(TB_DIR)/coverage.vlt
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" $(TB_DIR)/coverage.vlt
 TB2_VLT_BUILD := $(BUILD)/tb_2r_vlt
 
 # Runs of each top: those of test-top and test-top-2r, and on ous_2r the
