@@ -83,27 +83,32 @@ Checks not run
 ================================== ============================================
 check                              reason
 ================================== ============================================
-acquisition failures on ous_2r     The cover points of the three acquisition
-                                   failures are required on ``ous_1r`` only.
-                                   The tests that reach them (``acq_none``,
-                                   ``acq_short``, ``acq_hold``) fail on
-                                   ``ous_2r`` (run by hand on the coverage
-                                   build, ``build/tb_2r_vlt/obj/tb
-                                   +TEST=acq_none +SEED=47``) and are not in
-                                   its lists. In
-                                   ``acq_none`` and ``acq_short`` the failure
-                                   sets ACQ_FAIL, but the TLAST beat has no bad
-                                   flag and SECTOR_INFO bit 19 reads 0, where
+acq_none and acq_short on ous_2r   Both fail in ``make coverage``, which runs
+                                   them on ``ous_2r`` (seeds 47 and 48), and
+                                   in the simulator. A failed acquisition sets
+                                   ACQ_FAIL and raises ``irq`` on time, but
+                                   the sector's TLAST beat has no bad flag and
+                                   SECTOR_INFO bits 16 and 19 read 0, where
                                    the datapath specification makes every
-                                   failed sector bad. ``acq_hold`` and
-                                   ``acq_latency`` expect the one-reader
-                                   hand-off beat, ``acq_half`` an angle that
-                                   two readers do not give exactly, and
-                                   ``acq_asperity`` fails at the deadline on
-                                   two readers. ``lms_regs``
+                                   failed sector bad (``acq_none``: TLAST beat
+                                   in cycle 320, TUSER 0x001 against 0x101).
+                                   The same tests pass on ``ous_1r``. A
+                                   failing run writes no coverage data, so
+                                   the cover points ``acq.fail_magnitude``
+                                   and ``acq.fail_sector_end`` read 0 on
+                                   ``ous_2r`` and fail the coverage target.
+other ous_1r tests on ous_2r       ``acq_hold`` and ``acq_latency`` expect the
+                                   one-reader hand-off beat, ``acq_half`` an
+                                   angle that two readers do not give
+                                   exactly, ``acq_asperity`` fails at the
+                                   deadline on two readers, ``lms_regs``
                                    expects the ous_1r register map, and
                                    ``lms_hold`` stops on the equalizer
-                                   checker's hold assertion for reader 1.
+                                   checker's hold assertion for reader 1. They
+                                   were run by hand on the ``ous_2r``
+                                   coverage build and are in no list, so the
+                                   failure at the deadline is covered on
+                                   ``ous_1r`` only.
 make pnr, equivalence of the       Not run. Only synthesis and its timing have
 routed netlist, gate-level test    been run (``make synth``).
 formal proofs beyond the packer    Not written. The packer's size and drain

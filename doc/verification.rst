@@ -113,7 +113,7 @@ make target          what runs                      checks
                      from a random register state
 ``test-top-vlt``     the same runs under Verilator  as above, with coverage
 ``test-top-2r-vlt``  the runs of ``test-top-2r``    as above
-                     under Verilator, and nine
+                     under Verilator, and eleven
                      more (see Coverage)
 ``coverage``         both of the above, then a      at least 90% of the RTL's line and branch
                      summary of their coverage      points on each top, and every cover point of
@@ -348,19 +348,20 @@ design review expected at 16 dB.
 Coverage
 --------
 
-``make coverage`` builds each top-level testbench once under Verilator,
-with line and branch coverage and the cover properties of dv/sva, and runs
-it over its top's test list. On ``ous_1r`` these are the runs of
-``test-top``. On ``ous_2r`` they are the runs of ``test-top-2r`` with nine
-ous_1r tests added: ``sync_window``, ``close_lost`` and ``step_sat``,
-because no other two-reader run reaches the sync window edges, the FIFO
-limits or the step clamp, and ``acq_jump``, ``acq_gap``, ``acq_fields``,
-``lms_pw50``, ``lms_off`` and ``lms_zone``, the acquisition and LMS tests
-that pass on two readers. The runs from a random register state use the same build with
-``+verilator+rand+reset+2``, and the others start from zeros. The two
-builds are separate make targets, so ``make -j2 coverage`` runs them side by
-side, and the runs of both tops then share one pool of ``TB_JOBS``
-processes.
+``make coverage`` builds each top-level testbench once under Verilator, with
+line and branch coverage and the cover properties of dv/sva, and runs it
+over its top's test list. On ``ous_1r`` these are the runs of ``test-top``.
+On ``ous_2r`` they are the runs of ``test-top-2r`` with eleven ous_1r tests
+added. ``sync_window``, ``close_lost`` and ``step_sat`` are there because no
+other two-reader run reaches the sync window edges, the FIFO limits or the
+step clamp. ``acq_jump``, ``acq_gap``, ``acq_fields``, ``lms_pw50``,
+``lms_off`` and ``lms_zone`` run acquisition and LMS with two readers and
+pass. ``acq_none`` and ``acq_short`` reach the failures on low ``MAG`` and
+at the sector end, and fail on ``ous_2r`` (see the known issues). The runs
+from a random register state use the same build with
+``+verilator+rand+reset+2``, and the others start from zeros. The two builds
+are separate make targets, so ``make -j2 coverage`` runs them side by side,
+and the runs of both tops then share one pool of ``TB_JOBS`` processes.
 
 The summary (scripts/coverage_summary.py) counts the points of the files
 under rtl/ alone. A line or branch point counts once per instance, as
@@ -371,10 +372,15 @@ gated. No point is excluded. The testbench and the checkers are compiled
 with coverage off (dv/tb/coverage.vlt), which keeps their points out of the
 data and shortens the build.
 
-The figures of the last ``make -j2 coverage`` run are below. It took 15
-minutes 20 seconds of wall time on the shared 8-core machine under a load of
-about 20, nearly all of it in the two builds. Every run takes less than a
-second, apart from ``random`` (5 to 8 seconds) and ``acq_fields`` (2 to 4).
+A run that fails stops before it writes its coverage data, so nothing it
+reached is counted. The figures of the last run are below. From an empty
+build folder ``make -j2 coverage`` took 6 minutes 56 seconds of wall time on
+the shared 8-core machine under a load of 12 to 15, and ``make coverage``,
+as CI runs it, 6 minutes 33 seconds (8 minutes of CPU time), nearly all of
+it in the two builds, which compile the model without optimization. Each
+build already compiles on ``TB_JOBS`` processes, so building the tops side
+by side gained nothing there. Most runs take one to three seconds,
+``random`` about 18 and ``acq_fields`` about 9.
 
 ========================= =================== ===================
 top                       line points         branch points
@@ -402,8 +408,9 @@ on every top the table names with the runs that hit it, and fails a point
 that is missing or has a count of 0 there. A range such as ``{0..7}``
 stands for one point per index. Verilator merges the cover properties of a
 generate loop into one point, so every indexed point is written out. The
-three acquisition failures are required on ``ous_1r`` only, because the
-tests that reach them do not pass on ``ous_2r`` (see the known issues).
+failure at the deadline is required on ``ous_1r`` only, because
+``acq_hold``, which reaches it, expects the one-reader hand-off beat and is
+not run on ``ous_2r``.
 
 ================================ ====== ==============================================
 point                            tops   case
@@ -423,8 +430,8 @@ tl.shift_gear0_gear1             both   gear 0 to 1 between two beats of a secto
 tl.shift_gear1_gear2             both   gear 1 to 2 between two beats of a sector
 acq.handoff                      both   readback of a hand-off
 acq.fail_deadline                ous_1r readback of a failure at the deadline
-acq.fail_magnitude               ous_1r readback of a failure on low ``MAG``
-acq.fail_sector_end              ous_1r readback of a failure at the sector end
+acq.fail_magnitude               both   readback of a failure on low ``MAG``
+acq.fail_sector_end              both   readback of a failure at the sector end
 ctl.zone{0..15}                  both   a sector started without zone error on each
                                         zone
 ctl.zone_switch                  both   a sector on another zone than the one before
@@ -437,8 +444,9 @@ pck.tkeep{0..7}                  both   a TLAST beat with 0 to 7 samples transfe
 pck.close_backpressure           both   a TLAST beat held on the port by TREADY low
 ================================ ====== ==============================================
 
-In the same run every point of the table was hit on every top it names.
-Zones 6 to 15 are reached by ``cover_zones`` alone, each sync window edge by
+In the same run every point of the table was hit on every top it names,
+apart from ``acq.fail_magnitude`` and ``acq.fail_sector_end`` on
+``ous_2r``, because ``acq_none`` and ``acq_short`` fail there. Zones 6 to 15 are reached by ``cover_zones`` alone, each sync window edge by
 one mark of ``sync_window``, and the FIFO limits by ``close_lost``,
 ``long_stall`` and ``close_hole`` (``close_lost`` alone on ``ous_2r``).
 

@@ -2,8 +2,8 @@
   // Directed runs for cover points of the test plan that no other test
   // reaches
 
-  // A short sector on every zone, each one a zone switch. The steps differ
-  // from zone to zone, so a sector run on the wrong zone changes its count.
+  // A short sector on every zone, each one a zone switch. Every zone has its
+  // own step, so a sector run on the wrong zone shows in its samples.
   task t_cover_zones();
     int first_rx;
     int first_ref;

@@ -101,7 +101,7 @@ TB2_VLT_BUILD := $(BUILD)/tb_2r_vlt
 TB_VLT_RUNS = $(TB_RUNS)
 TB_VLT_RAND_RUNS = $(TB_RAND_RUNS)
 TB2_VLT_RUNS = $(TB2_RUNS) sync_window:4 close_lost:13 step_sat:21 acq_jump:42 acq_gap:45 \
-	acq_fields:49 lms_pw50:42 lms_off:45 lms_zone:46
+	acq_fields:49 acq_none:47 acq_short:48 lms_pw50:42 lms_off:45 lms_zone:46
 TB2_VLT_RAND_RUNS = $(TB2_RAND_RUNS)
 
 # One run: prints its verdict and adds it to the verdicts of its build.
