@@ -116,18 +116,22 @@ Test suites
 ==================== ============================== =================================================
 make target          what runs                      checks
 ==================== ============================== =================================================
-``test-top``         49 top-level runs of ous_1r    every stream beat, register read and status bit
+``test-top``         50 top-level runs of ous_1r    every stream beat, register read and status bit
                      on fixed seeds, two of them    against the models, with the bound checkers on
                      from a random register state
-``test-top-vlt``     the same runs under Verilator  as above, with line coverage
-``coverage``         ``test-top-vlt`` and a         at least 90% of the RTL's line and branch
-                     summary of its coverage        points (93.8% and 98.0% in the last run)
-``test-itp``         16 unit runs of ous_itp        every slot, lane, mu, index, epoch, P and S
+``test-top-vlt``     the same runs under Verilator  as above, with coverage
+``test-top-2r-vlt``  the runs of ``test-top-2r``    as above
+                     under Verilator, and eleven
+                     more (see Coverage)
+``coverage``         both of the above, then a      at least 90% of the RTL's line and branch
+                     summary of their coverage      points on each top, and every cover point of
+                                                    the test plan (see Coverage)
+``test-itp``         19 unit runs of ous_itp        every slot, lane, mu, index, epoch, P and S
                                                     against an independent model
 ``test-pck``         22 unit runs of ous_pck        every stream beat and event against an
                                                     independent model
-``test-top-2r``      28 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
-                     its own tests, 15 ous_1r
+``test-top-2r``      29 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
+                     its own tests, 16 ous_1r
                      tests and one run from a
                      random register state
 ``test-top-2r-full`` 43 runs of ous_2r: those of    as above (not in CI)
@@ -376,6 +380,9 @@ nco_freq_limit ramps drive the step into the zone's frequency limit upwards and
                limited, a switch to a zone without the limit (where the step
                passes it) and back; FREQ_LIM is read in the cycle before and the
                first cycle of its rise
+cover_zones    a short open-loop sector on each of the 16 zones, each with its
+               own step and each a zone switch: baud counts from the NCO model,
+               no sector bad
 ============== ===================================================================
 
 The output SNR of ``lms_pw50`` is measured on the channel's written bits:
@@ -480,8 +487,8 @@ The ous_1r tests that ``test-top-2r`` runs on ``ous_2r`` are ``regs``,
 ``zero_phase``, ``seven``, ``osr125``, ``osr333``, ``phase_clamp``,
 ``loop_latency`` (which expects 12 beats from NCO to NCO and 8 cycles from
 interpolator output to NCO), ``hold``, ``random``, ``reset_mid``,
-``acq_timing``, ``nco_steps``, ``nco_handoff``, ``nco_freq_limit`` and
-``random_init``. ``test-top-2r-full`` adds the rest.
+``acq_timing``, ``nco_steps``, ``nco_handoff``, ``nco_freq_limit``,
+``cover_zones`` and ``random_init``. ``test-top-2r-full`` adds the rest.
 
 Acquisition unit bench
 ----------------------
@@ -672,6 +679,111 @@ still fails, since its status is not PASS. Run as a bounded check with
 ABC's BMC to depth 60 and without the invariants, the same copy fails the
 staging property itself at step 41, when the copy under the lock rewrites
 the word the solver picked.
+=======
+Coverage
+--------
+
+``make coverage`` builds each top-level testbench once under Verilator, with
+line and branch coverage and the cover properties of dv/sva, and runs it
+over its top's test list. On ``ous_1r`` these are the runs of ``test-top``.
+On ``ous_2r`` they are the runs of ``test-top-2r`` with eleven ous_1r tests
+added. ``sync_window``, ``close_lost`` and ``step_sat`` are there because no
+other two-reader run reaches the sync window edges, the FIFO limits or the
+step clamp. ``acq_jump``, ``acq_gap``, ``acq_fields``, ``lms_pw50``,
+``lms_off`` and ``lms_zone`` run acquisition and LMS with two readers and
+pass. ``acq_none`` and ``acq_short`` reach the failures on low ``MAG`` and
+at the sector end, and fail on ``ous_2r`` (see the known issues). The runs
+from a random register state use the same build with
+``+verilator+rand+reset+2``, and the others start from zeros. The two builds
+are separate make targets, so ``make -j2 coverage`` runs them side by side,
+and the runs of both tops then share one pool of ``TB_JOBS`` processes.
+
+The summary (scripts/coverage_summary.py) counts the points of the files
+under rtl/ alone. A line or branch point counts once per instance, as
+Verilator writes it, and each top must reach 90% of its line points and 90%
+of its branch points. The merged figure counts each source position once,
+as hit when any instance in either top hits it, and is reported but not
+gated. No point is excluded. The testbench and the checkers are compiled
+with coverage off (dv/tb/coverage.vlt), which keeps their points out of the
+data and shortens the build.
+
+A run that fails stops before it writes its coverage data, so nothing it
+reached is counted. The figures of the last run are below. From an empty
+build folder ``make -j2 coverage`` took 6 minutes 56 seconds of wall time on
+the shared 8-core machine under a load of 12 to 15, and ``make coverage``,
+as CI runs it, 6 minutes 33 seconds (8 minutes of CPU time), nearly all of
+it in the two builds, which compile the model without optimization. Each
+build already compiles on ``TB_JOBS`` processes, so building the tops side
+by side gained nothing there. Most runs take one to three seconds,
+``random`` about 18 and ``acq_fields`` about 9.
+
+========================= =================== ===================
+top                       line points         branch points
+========================= =================== ===================
+``ous_1r``                532 of 567, 93.8%   586 of 598, 98.0%
+``ous_2r``                576 of 646, 89.2%   624 of 636, 98.1%
+both, by source position  548 of 561, 97.7%   598 of 606, 98.7%
+========================= =================== ===================
+
+``ous_2r`` misses the line goal, so the target fails. Of its 70 missed line
+points, 64 are the same eight lines of ous_tl_csa, which no instance of that
+module executes in either top (Verilator keeps them as eight points in each
+of its eight instance groups in ``ous_2r``, and three in ``ous_1r``). The
+other six are in acquisition.
+
+Cover points
+~~~~~~~~~~~~
+
+Each cover point of the test plan is a named cover property in a cover
+module bound to its unit (dv/sva/ous_*_cov.sv), so the simulator runs them
+as well. The counts that gate are Verilator's. The summary reads the table
+below, names each point by its unit and label (``pck.overflow`` is the
+label ``overflow`` of the cover module bound to ous_pck), prints its count
+on every top the table names with the runs that hit it, and fails a point
+that is missing or has a count of 0 there. A range such as ``{0..7}``
+stands for one point per index. Verilator merges the cover properties of a
+generate loop into one point, so every indexed point is written out. The
+failure at the deadline is required on ``ous_1r`` only, because
+``acq_hold``, which reaches it, expects the one-reader hand-off beat and is
+not run on ``ous_2r``.
+
+================================ ====== ==============================================
+point                            tops   case
+================================ ====== ==============================================
+itp.phase_zero                   both   an active beat whose first instant is exactly
+                                        on lane 0 with P = 0
+pck.seven_then_none              both   seven bauds into the packer in one cycle and
+                                        none in the next
+acq.hold_in_acquisition          both   hold on an active beat that acquisition still
+                                        examines (an asperity in the preamble)
+sm.sync_first_baud               both   a mark accepted at the window's first baud
+sm.sync_last_baud                both   a mark accepted at the window's last baud
+itp.offset_wrap_reader{0..1}     ous_2r an instant of each reader whose mu plus its
+                                        offset fraction carries into the next sample
+tl.gear{0..2}                    both   an active beat in gear 0, 1 and 2
+tl.shift_gear0_gear1             both   gear 0 to 1 between two beats of a sector
+tl.shift_gear1_gear2             both   gear 1 to 2 between two beats of a sector
+acq.handoff                      both   readback of a hand-off
+acq.fail_deadline                ous_1r readback of a failure at the deadline
+acq.fail_magnitude               both   readback of a failure on low ``MAG``
+acq.fail_sector_end              both   readback of a failure at the sector end
+ctl.zone{0..15}                  both   a sector started without zone error on each
+                                        zone
+ctl.zone_switch                  both   a sector on another zone than the one before
+pck.fifo_full                    both   64 beats in the FIFO
+pck.overflow                     both   OVERFLOW raised
+pck.pending_saturated            both   255 closes pending
+pck.close_lost                   both   CLOSE_LOST raised
+itp.step_sat                     both   STEP_SAT raised
+pck.tkeep{0..7}                  both   a TLAST beat with 0 to 7 samples transferred
+pck.close_backpressure           both   a TLAST beat held on the port by TREADY low
+================================ ====== ==============================================
+
+In the same run every point of the table was hit on every top it names,
+apart from ``acq.fail_magnitude`` and ``acq.fail_sector_end`` on
+``ous_2r``, because ``acq_none`` and ``acq_short`` fail there. Zones 6 to 15 are reached by ``cover_zones`` alone, each sync window edge by
+one mark of ``sync_window``, and the FIFO limits by ``close_lost``,
+``long_stall`` and ``close_hole`` (``close_lost`` alone on ``ous_2r``).
 
 Mutation testing
 ----------------

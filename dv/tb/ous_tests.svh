@@ -1496,6 +1496,7 @@ class ous_tests;
   `include "ous_tests_acq.svh"
   `include "ous_tests_2r.svh"
   `include "ous_tests_nco.svh"
+  `include "ous_tests_cover.svh"
 
   // ---------------------------------------------------------------------
 
@@ -1547,6 +1548,7 @@ class ous_tests;
       "nco_steps": t_nco_steps();
       "nco_handoff": t_nco_handoff();
       "nco_freq_limit": t_nco_freq_limit();
+      "cover_zones": t_cover_zones();
       default: known = 1'b0;
     endcase
     if (known || OUS_TB_READERS < 2) return;
