@@ -13,5 +13,6 @@ setundef -undriven -anyseq
 
 [files]
 ../../rtl/include/ous_defs.vh
+../../rtl/include/ous_regs.vh
 ../../rtl/ous_nco.v
 nco_formal.sv
