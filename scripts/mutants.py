@@ -4,6 +4,7 @@
 draw: picks lines with shuf from the files of the named units, picks each
 line's fault from a fixed list of operators, and appends rows to the table.
 run:  applies each row to a copy of the repository and runs its test there.
+find: runs each row's whole suite on its mutant and lists the failing runs.
 """
 import argparse
 import concurrent.futures
@@ -162,7 +163,7 @@ def baseline_check(root, work, test, index):
     return check.returncode == 0
 
 
-def run_row(root, work, row, timeout):
+def run_row(root, work, row, timeout, keep=False):
     """Applies one row to its own copy and runs its test there."""
     copy = os.path.join(work, f"m{row['id']}")
     fresh_copy(root, copy)
@@ -189,9 +190,41 @@ def run_row(root, work, row, timeout):
     except subprocess.TimeoutExpired:
         status = "survived (time-out)"
     took = time.time() - start
-    if status == "killed":
+    if status == "killed" and not keep:
         shutil.rmtree(copy, ignore_errors=True)
     return status, f"{took:.0f}s"
+
+
+def find(args):
+    """Runs each row's whole suite on its mutant and lists the runs that fail.
+
+    A row's test can then name one of those runs, such as
+    ``test-top TB_RUNS=hold:20 TB_RAND_RUNS=``, so that ``run`` needs only
+    that run.
+    """
+    rows = [row for row in read_table() if row["id"] in set(args.ids.split(","))]
+    root = os.getcwd()
+    work = os.path.join(root, "build", "mutants")
+    os.makedirs(work, exist_ok=True)
+    jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
+
+    def failing_runs(row):
+        status, _ = run_row(root, work, row, args.timeout, keep=True)
+        copy = os.path.join(work, f"m{row['id']}")
+        verdicts = []
+        for folder, _, files in os.walk(os.path.join(copy, "build")):
+            if "verdicts.txt" in files:
+                with open(os.path.join(folder, "verdicts.txt")) as handle:
+                    verdicts += [line.split()[1] + ":" + line.split()[3] for line in handle if line.startswith("FAIL")]
+        shutil.rmtree(copy, ignore_errors=True)
+        return status, verdicts
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [(row, pool.submit(failing_runs, row)) for row in rows]
+        for row, future in futures:
+            status, verdicts = future.result()
+            print(f"mutant {row['id']} ({row['test']}): {status}; failing runs: {' '.join(verdicts) or 'none'}")
+    return 0
 
 
 def run(args):
@@ -401,6 +434,10 @@ def main():
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=0, help="rows at once, half the cores by default")
+    find_parser = sub.add_parser("find")
+    find_parser.add_argument("--ids", required=True)
+    find_parser.add_argument("--timeout", type=int, default=1800)
+    find_parser.add_argument("--jobs", type=int, default=0)
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("id")
     prove_parser.add_argument("--valid", default="", help="compare the other outputs only while this one is high")
@@ -412,6 +449,8 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "find":
+        return find(args)
     return run(args)
 
 
