@@ -154,11 +154,66 @@ def loop_shifts(gains, spb):
     return shifts
 
 
-def acq_reference(target):
+def target_reference(target):
     """45 degrees plus arg G(e^-j pi/2), modulo 90, in 2^-16 of a quarter turn."""
     response = sum(target[i] * np.exp(-1j * np.pi / 2 * i) for i in range(3))
     degrees = (45.0 + math.degrees(math.atan2(response.imag, response.real))) % 90.0
     return int(round(degrees / 90.0 * 65536)) & 0xFFFF
+
+
+def preamble_phase(osr, pw50_t, taps, delay):
+    """Phase of the equalized preamble's fundamental at a true baud instant, in quarter turns.
+
+    The fundamental sits at a quarter of the baud rate. The readback's bit
+    response there is half the Lorentzian's spectrum times 1 - e^(-j pi/2),
+    the equalizer adds its own response, and the true instant lies `delay`
+    samples after the bit's.
+    """
+    pw50 = pw50_t * osr
+    f0 = 1.0 / (4.0 * osr)
+    m = np.arange(len(taps))
+    equalizer = np.sum(np.asarray(taps, dtype=float) * np.exp(-2j * np.pi * f0 * m))
+    lorentz = math.pi * pw50 / 2.0 * math.exp(-math.pi * pw50 * f0)
+    response = 0.5 * lorentz * (1.0 - np.exp(-2j * np.pi * f0 * osr)) * equalizer * np.exp(2j * np.pi * f0 * delay)
+    return (0.5 + 2.0 / math.pi * np.angle(response)) % 1.0
+
+
+def demodulator_offset(rstep, settle, window, block_code, shift=0):
+    """Mean angle of the demodulator's table against the exact position over the window, in quarter turns.
+
+    The angle is truncated to 1/64 baud and the table is read at the middle
+    of each step, so a sample that sits on a step boundary is turned half a
+    step too far. `shift` is a reader's offset angle in 2^-24 baud.
+    """
+    lb = min(block_code, 2) + 2
+    span = ((window >> lb) << lb) + settle
+    x = np.arange(int(span * (1 << 24) // max(rstep, 1)) + 2, dtype=np.int64)
+    position = x * rstep
+    v = (position >> 24) - settle
+    inside = (v >= 0) & (v < ((window >> lb) << lb))
+    fraction = ((position[inside] - shift) & ((1 << 18) - 1)) / float(1 << 18)
+    return float(np.mean(0.5 - fraction)) / 64.0 if inside.any() else 0.0
+
+
+def acq_reference(osr, pw50_t, taps, delay, step, rstep, settle, window, block_code, readers=None):
+    """ACQ_REF in 2^-16 of a quarter turn.
+
+    The preamble's phase at a true instant, less the demodulator's mean
+    offset, plus half a step of mu, because the interpolator truncates mu and
+    so samples up to 1/64 sample early. `readers` lists (amplitude, joint
+    response at the preamble frequency, offset in 1/64 sample) per reader.
+    """
+    phase = preamble_phase(osr, pw50_t, taps, delay)
+    if readers is None:
+        offset = demodulator_offset(rstep, settle, window, block_code)
+    else:
+        weights = [gain * complex(*response) for gain, response, _ in readers]
+        phase += 2.0 / math.pi * np.angle(sum(weights))
+        shares = [abs(w) for w in weights]
+        offset = sum(share * demodulator_offset(rstep, settle, window, block_code, (o * rstep) >> 6)
+                     for share, (_, _, o) in zip(shares, readers)) / max(sum(shares), 1e-12)
+    ref = phase - offset + ONE / (128.0 * step)
+    return int(round((ref % 1.0) * 65536)) & 0xFFFF
 
 
 def design_joint(osr, pw50_t, peak, snr_db, delay, target, coef, gains):
@@ -247,7 +302,15 @@ def make_zone(osr_milli, pw50_centi, peak, snr_db, handoff, gears, step_ratio=1.
     settle, window, lag = acq if acq else (ACQ_SETTLE, ACQ_WINDOW, ACQ_LAG)
     words[17] = settle | (window << 8) | (ACQ_BLOCK_CODE << 16) | (lag << 18)
     words[18] = ACQ_DEADLINE | (ACQ_MIN_MAGNITUDE << 16)
-    words[19] = acq_reference(target_codes)
+    readers = None
+    if gains is not None:
+        readers = []
+        for r in range(2):
+            w = [int(v) for v in jeq[r]]
+            offset = min(max(int(offsets[r]), -OFFSET_MAX), OFFSET_MAX)
+            readers.append((gains[r], (w[2] - w[0] - w[4], w[1] - w[3]), offset))
+    words[19] = acq_reference(osr, pw50_centi / 100.0, tap_codes, delay, words[0] & 0xFFFFFF, words[1], settle, window,
+                              ACQ_BLOCK_CODE, readers)
     words[20] = signed_field(offsets[0], 9) | (signed_field(offsets[1], 9) << 16)
     if jeq is None:
         jeq = np.zeros((2, JEQ_TAPS), dtype=np.int64)
