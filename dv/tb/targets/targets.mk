@@ -33,7 +33,7 @@ TGT2_BYPASS ?= 1
 TGT2_LMS ?=
 
 .PHONY: targets targets-2r-acq targets-full targets-model targets-selftest targets-replay study-ppm study-wordlength study-bounds \
-	targets-lms targets-2r targets-2r-full targets-2r-model study-ppm-2r
+	targets-lms targets-2r targets-2r-full targets-2r-model study-ppm-2r study-bias
 
 # $(call tgt_bench,RUNDIR[,FILES]): run the target bench on RUNDIR/sectors*.txt,
 # one simulator per list file, all in parallel
@@ -170,6 +170,15 @@ targets-selftest:
 	  > $(TGT_MODEL_DIR)/selftest/sim.log 2>&1 || { tail -20 $(TGT_MODEL_DIR)/selftest/sim.log; exit 1; }
 	@$(TGT_PYTHON) dv/model/ous_selftest.py --designs $(TGT_MODEL_DIR)/selftest/designs.json \
 	  --dumps $(TGT_MODEL_DIR)/selftest/dump
+
+# Acquisition on nine clean preambles, traced step by step
+study-bias:
+	@rm -rf $(TGT_MODEL_DIR)/bias && mkdir -p $(TGT_MODEL_DIR)/bias/dump
+	@$(TGT_PYTHON) dv/model/ous_bias.py --write $(TGT_MODEL_DIR)/bias/sectors.txt --designs $(TGT_MODEL_DIR)/bias/designs.json
+	@$(call sim_run,$(TGT_CHANNEL),ous_chan_dump,$(TGT_SEED),+sectors=$(TGT_MODEL_DIR)/bias/sectors.txt +out=$(TGT_MODEL_DIR)/bias/dump) \
+	  > $(TGT_MODEL_DIR)/bias/sim.log 2>&1 || { tail -20 $(TGT_MODEL_DIR)/bias/sim.log; exit 1; }
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_bias.py --designs $(TGT_MODEL_DIR)/bias/designs.json \
+	  --dumps $(TGT_MODEL_DIR)/bias/dump | tee $(TGT_MODEL_DIR)/bias/report.txt
 
 # One sector of a set alone, by its id on the miss list
 TGT_SET ?= reduced
