@@ -193,7 +193,7 @@ class FixedLoop:
         self.readers = sector.get("readers", 1) if readers is None else readers
         self.acquisition = None
 
-    def run(self, equalized=None, first_beat=0, last_beat=None, ideal_times=None):
+    def run(self, equalized=None, first_beat=0, last_beat=None, ideal_times=None, aided=None):
         w = self.widths
         sector = self.sector
         fields = self.fields
@@ -325,7 +325,9 @@ class FixedLoop:
             for slot, (c, place, z, k) in enumerate(slots):
                 y = joint_output(history, fields["jeq"], k) if two else z[0]
                 th = g1 * prev_a[0] + g2 * prev_a[1]
-                a = 1 if y - th >= 0 else -1
+                # Decision-aided runs take the written level of the baud from
+                # `aided`, a function of the instant, in place of the slicer
+                a = aided(8 * beat + c / one) if aided else (1 if y - th >= 0 else -1)
                 d = g0 * a + g1 * prev_a[0] + g2 * prev_a[1]
                 if prev_z is not None and prev_epoch == epoch:
                     total += y * prev_d - prev_z * d
