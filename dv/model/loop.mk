@@ -22,3 +22,25 @@ study-loop:
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_loop_study.py $(LOOP_DIR)/dump --designs $(LOOP_DIR)/designs.json \
 	  --expect $(LOOP_SECTORS) --sweep $(LOOP_SWEEP) --jobs $(TGT_JOBS) \
 	  --summary $(LOOP_DIR)/summary.json | tee $(LOOP_DIR)/report.txt
+
+# Slips of the full set's first sectors, with the slicer and decision-aided;
+# SLIP_SECTORS=2000 runs the whole set
+SLIP_DIR := $(BUILD)/model/slips
+SLIP_SEED ?= $(TGT_SEED)
+SLIP_SECTORS ?= 200
+
+.PHONY: study-slips
+
+study-slips:
+	@rm -rf $(SLIP_DIR) && mkdir -p $(SLIP_DIR)/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(SLIP_SECTORS) --seed $(SLIP_SEED) --bypass $(TGT_BYPASS) \
+	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(SLIP_DIR)/sectors.txt --designs $(SLIP_DIR)/designs.json
+	@set -e; pids=""; \
+	for list in $(SLIP_DIR)/sectors*.txt; do \
+	  part=$$(basename $$list .txt); \
+	  ( $(call sim_run,$(TGT_CHANNEL),ous_chan_dump,$(SLIP_SEED),+sectors=$$list +out=$(SLIP_DIR)/dump) > $(SLIP_DIR)/$$part.log 2>&1 \
+	    || { echo "channel failed on $$list"; tail -20 $(SLIP_DIR)/$$part.log; exit 1; } ) & pids="$$pids $$!"; \
+	done; \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_slips.py $(SLIP_DIR)/dump --designs $(SLIP_DIR)/designs.json \
+	  --expect $(SLIP_SECTORS) --jobs $(TGT_JOBS) --summary $(SLIP_DIR)/summary.json | tee $(SLIP_DIR)/report.txt
