@@ -695,11 +695,39 @@ later. An earlier beat shows no jump, because ``P_s`` is not in yet. The
 step load of a hand-off raises no STEP_SAT. Sectors in bypass and
 zone-error sectors have no acquisition outcome.
 
-The reference phase ``REF`` is the phase of the preamble at a correct baud
-instant, modulo a baud. For the target ``G(z) = g0 + g1 z + g2 z^2``,
-software computes it as ``1/2 + (2/pi) arg G(e^(-j pi/2))`` quarter turn,
-modulo 1. For example the target 1 + D (``g0 = g1``, ``g2 = 0``) has
-``arg G = -pi/4`` and ``REF = 0``.
+The reference phase ``REF`` is the phase that the unit measures for the
+preamble when the NCO's baud sits on a correct baud instant, modulo a baud.
+Software computes it in quarter turns, modulo 1, as::
+
+    REF = 1/2 + (2/pi) arg(P(f0) e^(j 2 pi f0 d)) - e_d + 1 / (128 S)
+
+The first two terms are the phase of the equalized preamble's fundamental
+at a true instant. ``f0`` is a quarter of the baud rate, ``P(f0)`` the
+equalized bit response there (the channel's bit response times
+``sum h_m e^(-j 2 pi f0 m)`` over the equalizer taps, ``f0`` in cycles per
+sample), and ``d`` the equalizer delay in samples from a bit's instant to
+its true baud instant. The target's ``G(e^(-j pi/2))``, with
+``G(z) = g0 + g1 z + g2 z^2``, is the same response sampled at the bauds,
+and it holds the third harmonic aliased onto the fundamental, which the
+demodulator rejects. Taken in place of ``P(f0)`` it misplaces the jump by up
+to 0.011 T at OSR 1.25 (``make study-bias``). For example the target 1 + D (``g0 = g1``,
+``g2 = 0``) has ``arg G = -pi/4``, which would give ``REF = 0``.
+
+``e_d`` is the demodulator's mean offset over the window, the mean of
+``(1/2 - frac(u(x) / 2^18)) / 64`` quarter turn over the samples ``x`` of
+blocks 0 to ``N_b - 1``. The angle is truncated to 1/64 baud and the table
+is read at the middle of each step, so a sample whose position falls on a
+step boundary is turned 1/128 baud too far. At OSR 2.00 every sample does,
+and ``e_d`` is 0.0078. It depends on ``R``, ``N_s``, ``W`` and ``lb`` only.
+
+The last term is half a step of ``mu`` in bauds, with ``S`` the zone step
+in samples. The interpolator truncates ``mu``, so an instant is used up to
+1/64 sample early, and aiming half a step late centres that.
+
+With two readers the first term adds ``arg(sum a_r H_r)``, with ``a_r`` the
+amplitude software assumes for reader ``r``, and ``e_d`` is the mean of the
+two readers' offsets at their own angles ``u(x) - U_r``, weighted by
+``|a_r H_r|``.
 
 Latencies
 ~~~~~~~~~

@@ -132,19 +132,33 @@ Weaknesses
   close to 8/n samples for a whole n (OSR 2.00 with no offset, for
   example) the phase moves little from beat to beat, so the carry can wait
   for hundreds of bauds. A clean sector at OSR 2.00 was still 0.46 T off
-  at baud 120 although the jump was aimed within 0.032 T
+  at baud 120 although the jump was aimed within 0.027 T
   (``make targets-selftest``), and 56 sectors of ``make targets-full``
   were more than 0.02 T from the aim at baud 120. This follows the
   datapath specification's clamp and carry rule, which lets no instant
   fall before the start of its beat. Removing the limit needs an NCO that
   can place an instant in the previous beat's last lane, which the
   interpolator windows do not reach today.
-- On clean preambles acquisition leaves up to about 0.03 T and 100 ppm
-  (``make targets-selftest``), a good part of both targets before any
-  noise. On the three clean sectors of the self-test, at OSR 1.25, 2.00
-  and 3.33, the jump was aimed 0.012, 0.032 and 0.006 T from the true
-  instant. The cause has not been traced. The harness takes the reference
-  phase from the target, as the datapath specification gives it.
+- On clean preambles acquisition still leaves up to 0.025 T and 163 ppm
+  (``make study-bias``, nine sectors). The largest part is the 6-bit ADC's
+  rounding of a noiseless, periodic preamble, which 16 dB of noise dithers
+  to at most 0.0006 T and 9 ppm in the mean. REF taken from the target
+  (up to 0.011 T) and the demodulator's half-step offset (0.0085 T at OSR
+  2.00) were two more causes, and the harness now programs both away
+  through REF. What stays in noisy sectors is the block edges, up to
+  0.0032 T and 57 ppm at OSR 3.33 where a block holds a fractional number
+  of samples. It follows the random phase of bit 0, so REF cannot take it
+  out, and removing it needs blocks weighted at their edges in the
+  datapath.
+- The demodulator's table is read at the middle of each 1/64-baud step
+  while the angle is truncated, so at OSRs where the positions fall on
+  step boundaries (2.00 exactly) the phase is off by half a step. The
+  harness compensates it in REF from RSTEP and the window. Rounding the
+  angle and reading a 65-entry table at whole steps would remove the need,
+  but the datapath specification, the RTL and the SV model have not been
+  changed.
+- The top-level testbench still programs REF from the target. Only the
+  target harness computes it as the datapath specification now gives it.
 - The acquisition unit adds about 35,000 cells (``make synth``), so
   ``ous_1r`` is near 100,000 cells against the rough 50,000 of the
   architecture. The lane positions, the lag history and the beat line are

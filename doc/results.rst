@@ -73,8 +73,10 @@ The harness (``dv/model/ous_sectors.py``) programs one zone per sector.
   is baud 120 and the magnitude floor DMIN is 10. A clean preamble gives a
   magnitude of 57 at OSR 1.25 and PW50/T 2.0, and more at a higher OSR,
   while noise alone at 16 dB gave 0 in 20 trials (``make
-  targets-selftest``). The reference phase is computed from the
-  target as the datapath specification gives it. ``TGT_ACQ`` sets other
+  targets-selftest``). The reference phase REF is computed from the
+  equalized response at the preamble frequency with the demodulator's and
+  the interpolator's corrections, as the datapath specification gives it
+  (see Acquisition on clean preambles). ``TGT_ACQ`` sets other
   values of settle, window and lag (``make targets TGT_ACQ=8,96,3``).
 - Loop. Tracking starts in gear 0 on the beat after the hand-off. The
   shifts come from the expected detector gain (2T preamble for gears 0 and
@@ -264,7 +266,9 @@ sync fractional phase        within 1/32 T of the   met in 17                 me
 ============================ ====================== ========================= =========================
 
 Every sector handed off between baud 112 and baud 119, and none failed
-acquisition. The model's output SNR is about 8 dB in every OSR band, and
+acquisition. These runs programmed REF from the target, before the
+change described under Acquisition on clean preambles, and have not been
+run again since. The model's output SNR is about 8 dB in every OSR band, and
 the sectors cover clock offsets up to 500 ppm.
 
 Both sets are bit-exact: the Python copy of the datapath and acquisition
@@ -313,6 +317,122 @@ For comparison, the first attempt used a 96-baud window after 8 bauds of
 settle at a lag of 3 blocks (``make targets TGT_ACQ=8,96,3``, the reduced
 set). It met the phase target in 25 and the frequency target in 3 of the
 48 sectors, with medians of 0.040 T and 605 ppm, and 17 sectors slipped.
+
+Acquisition on clean preambles
+------------------------------
+
+On a noiseless, jitter-free preamble acquisition should put the jump on
+the true instant and load the true step. It comes close but not exactly,
+and ``make study-bias`` traces why on nine clean sectors, at OSR 1.25,
+2.00 and 3.33 and PW50/T 1.6, 2.0 and 2.6, with no offsets and no speed
+modulation. It runs the bit-true Python copy of acquisition, then makes
+one step at a time exact in floating point and prints what is left after
+each. The aim is where the jump puts the first baud that the new timing
+serves, against the nearest true instant, and the step error is that of
+the step the hand-off loads. The columns below are what each step adds to
+the aim (T) and to the step (ppm), with REF taken from the target as the
+harness did before. They add up to the first column.
+
+===== ====== ============ ======= ======= ============ ============= ============= ============
+OSR   PW50/T left         REF     demod-  lag, CORDIC, equalizer     ADC rounding  block edges
+                                  ulator  rounding     rounding
+===== ====== ============ ======= ======= ============ ============= ============= ============
+1.25  1.6    -0.0073 T,   -0.0039 0.0017  0.0000, -6   0.0017, 11    -0.0068, -51  0
+             -45 ppm
+1.25  2.0    -0.0190 T,   -0.0109 0.0000  0.0003, 5    -0.0001, 0    -0.0082, -27  0
+             -26 ppm
+1.25  2.6    0.0158 T,    -0.0040 0.0008  -0.0002, -2  0.0003, 9     0.0190, 159   0
+             163 ppm
+2.00  1.6    -0.0090 T,   -0.0001 0.0085  -0.0003, -4  -0.0002, 1    -0.0168, -20  0
+             -26 ppm
+2.00  2.0    0.0227 T,    0.0006  0.0085  -0.0002, -3  -0.0005, -2   0.0144, 34    0
+             26 ppm
+2.00  2.6    0.0179 T,    0.0010  0.0085  -0.0004, -3  -0.0001, -2   0.0090, 44    0
+             35 ppm
+3.33  1.6    -0.0076 T,   -0.0081 -0.0002 0.0001, 2    0.0001, 1     -0.0008, -15  0.0012, 23
+             7 ppm
+3.33  2.0    -0.0053 T,   -0.0067 -0.0002 -0.0002, -5  -0.0001, -1   -0.0013, -24  0.0032, 57
+             26 ppm
+3.33  2.6    -0.0041 T,   -0.0037 -0.0002 0.0003, -1   -0.0003, -4   -0.0012, -17  0.0009, 18
+             -7 ppm
+===== ====== ============ ======= ======= ============ ============= ============= ============
+
+The reciprocal step (``x * RSTEP`` in place of ``x / STEP``) and the onset
+of the preamble after the idle level add at most 0.0001 T and 4 ppm, so
+they have no column. The causes are these.
+
+- REF. The target's response at the preamble frequency is the equalized
+  response sampled at the bauds, so it holds the preamble's third
+  harmonic aliased onto the fundamental, while the demodulator, which
+  takes every sample, measures the fundamental alone. At OSR 2.00 the two
+  agree within 0.001 T, and elsewhere they differ by up to 0.011 T.
+- Demodulator. The angle is truncated to 1/64 baud and the quarter-wave
+  table is read at the middle of each step. At OSR 2.00 every sample sits
+  on a step boundary and is turned half a step too far, which moves the
+  phase by 1/128 baud (0.0078 T computed, 0.0085 T measured with the
+  table's rounding). At OSR 1.25 a fifth of the samples do, and at OSR
+  3.33 the positions fill the steps evenly.
+- Lag products, CORDIC and rounding. The fixed-point arithmetic from the
+  block sums to the jump adds at most 0.0004 T and 6 ppm.
+- Equalizer rounding. The equalizer's 10-bit output adds at most
+  0.0017 T and 11 ppm.
+- ADC rounding. The 6-bit ADC rounds a noiseless, periodic readback with
+  an error that repeats with the preamble, so it has a component at the
+  preamble frequency that the estimator cannot tell from the signal. This
+  is the largest term on clean sectors, up to 0.019 T and 159 ppm. At
+  16 dB input SNR the noise dithers the rounding, and the mean change it
+  makes over 128 noise draws a sector is given in the next table.
+- Block edges. At OSR 3.33 a 16-baud block holds 53 or 54 samples, so the
+  image of the preamble at twice its frequency does not cancel within a
+  block, and it differs from block to block with the sample phase. Cutting
+  each block exactly at its edges removes it. At OSR 1.25 and 2.00 a block
+  holds a whole number of preamble periods in samples (20 and 32) and the
+  term is 0. Because it follows the random phase of bit 0, software
+  cannot program it away.
+
+The harness now programs REF as the datapath specification gives it
+(Acquisition, hand-off, failure and the jump): the phase of the equalized
+preamble's fundamental at a true instant, less the demodulator's mean
+offset over the window, plus half a step of mu. The last term centres the
+instants that the interpolator uses, which are truncated to 1/64 sample,
+on the aim. With that REF the same sectors leave the following. The NCO
+columns give the instant of baud 120 with the jump and the new step, exact
+and as stamped (mu truncated), which is what the targets measure. The last
+column is the mean change that ADC rounding makes at 16 dB input SNR.
+
+===== ====== ========= ======== ========== ========== ================
+OSR   PW50/T aim       step     NCO at     stamped at ADC rounding at
+                                baud 120   baud 120   16 dB, mean
+===== ====== ========= ======== ========== ========== ================
+1.25  1.6    0.0013 T  -45 ppm  0.0011 T   -0.0052 T  0.0002 T, 4 ppm
+1.25  2.0    -0.0034 T -26 ppm  -0.0035 T  -0.0079 T  0.0003 T, -1 ppm
+1.25  2.6    0.0245 T  163 ppm  0.0252 T   0.0203 T   -0.0002 T, -6 ppm
+2.00  1.6    -0.0128 T -26 ppm  -0.0131 T  -0.0141 T  0.0000 T, 4 ppm
+2.00  2.0    0.0182 T  26 ppm   0.0184 T   0.0169 T   -0.0004 T, -5 ppm
+2.00  2.6    0.0130 T  35 ppm   0.0133 T   0.0092 T   0.0006 T, 9 ppm
+3.33  1.6    0.0028 T  7 ppm    0.0029 T   -0.0011 T  -0.0003 T, -3 ppm
+3.33  2.0    0.0038 T  26 ppm   0.0039 T   0.0034 T   -0.0001 T, -1 ppm
+3.33  2.6    0.0019 T  -7 ppm   0.0019 T   0.0000 T   -0.0001 T, 0 ppm
+===== ====== ========= ======== ========== ========== ================
+
+The aim now sits half a step of mu (0.0063 T at OSR 1.25, 0.0023 T at
+3.33) late on purpose, and the stamped instant is centred instead. On
+these nine sectors the NCO puts baud 120 where the jump aimed it, within
+0.0007 T, so no part of the jump waited in the NCO's carry, and the
+stamped phase differs from it only by the truncation of mu. The
+self-test's clean sector at OSR 2.00 is one where the jump waits: it is
+aimed 0.027 T from the true instant, and the NCO is still 0.46 T off at
+baud 120 (``make targets-selftest``, see the known issues).
+
+What the harness REF leaves on clean sectors is the ADC's rounding of a
+noiseless preamble, up to 0.019 T and 159 ppm, and at OSR 3.33 the block
+edges. At 16 dB the noise dithers the rounding, which then moves the mean
+by at most 0.0006 T and 9 ppm over 128 draws. The systematic error left in
+a noisy sector is therefore the block edges (up to 0.0032 T and 57 ppm at
+OSR 3.33), the arithmetic and the equalizer's rounding (at most 0.0017 T
+and 11 ppm, measured on clean sectors only), all well below the
+Cramer-Rao bounds above. The target figures on this page were measured
+with REF from the target and have not been run again since.
 
 LMS
 ---
