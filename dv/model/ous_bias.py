@@ -22,7 +22,7 @@ ACQ_BAUD = 120
 LEAD_BITS = 96
 
 # Noise draws for the mean effect of ADC rounding at the harness SNR
-DRAWS = 32
+DRAWS = 128
 
 
 def clean_records():
