@@ -42,6 +42,9 @@ LOOP = {
     "per_baud": (False, False, True),
 }
 
+# ous_2r closes its loop over 12 beats instead of 9
+LOOP_2R = dict(LOOP)
+
 
 def loop_shifts(gains, osr, loop=None):
     """kp and ki per gear from the detector gain in each gear."""
@@ -59,9 +62,10 @@ def loop_shifts(gains, osr, loop=None):
     return shifts
 
 
-def program_loop(words, design, osr_milli, pw50_centi, loop=None):
+def program_loop(words, design, osr_milli, pw50_centi, loop=None, readers=1):
     """Loop words of a zone; gears 0 and 1 see the 2T preamble, gear 2 data."""
-    loop = LOOP if loop is None else loop
+    if loop is None:
+        loop = LOOP_2R if readers > 1 else LOOP
     osr = osr_milli / 1000.0
     pw50 = pw50_centi / 100.0
     taps = np.asarray(design["taps"]) / oc.TAP_SCALE
@@ -99,7 +103,7 @@ def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, draw, snr=None,
         gains = (reader["gain0_milli"] / 1000.0, reader["gain1_milli"] / 1000.0)
     words, design = oc.make_zone(osr, pw50, PEAK_LSB, snr, HANDOFF, LOOP["gears"], step_ratio, bypass, acq, offsets, gains)
     lead = preamble_lead(design["delay"], osr, draw)
-    words, design["shifts"] = program_loop(words, design, osr, pw50)
+    words, design["shifts"] = program_loop(words, design, osr, pw50, readers=reader["readers"])
     if lms is not None:
         # LMS_EN and the step shift in FSE_CTRL, beside the main tap index
         words[12] |= (1 << 8) | ((lms & 15) << 12)
