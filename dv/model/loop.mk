@@ -5,12 +5,16 @@ LOOP_SEED ?= 3
 LOOP_SECTORS ?= 240
 LOOP_SWEEP ?= leaders
 LOOP_CHUNKS ?= 8
+LOOP_READERS ?= 1
+LOOP_BYPASS ?= $(TGT_BYPASS)
+# 1 also runs every program with the written bits as decisions
+LOOP_AIDED ?= 0
 
 .PHONY: study-loop
 
 study-loop:
 	@rm -rf $(LOOP_DIR) && mkdir -p $(LOOP_DIR)/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(LOOP_SECTORS) --seed $(LOOP_SEED) --bypass $(TGT_BYPASS) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(LOOP_SECTORS) --seed $(LOOP_SEED) --bypass $(LOOP_BYPASS) --readers $(LOOP_READERS) \
 	  --chunks $(LOOP_CHUNKS) --jobs $(TGT_JOBS) --list $(LOOP_DIR)/sectors.txt --designs $(LOOP_DIR)/designs.json
 	@set -e; pids=""; \
 	for list in $(LOOP_DIR)/sectors*.txt; do \
@@ -20,7 +24,7 @@ study-loop:
 	done; \
 	status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_loop_study.py $(LOOP_DIR)/dump --designs $(LOOP_DIR)/designs.json \
-	  --expect $(LOOP_SECTORS) --sweep $(LOOP_SWEEP) --jobs $(TGT_JOBS) \
+	  --expect $(LOOP_SECTORS) --sweep $(LOOP_SWEEP) --readers $(LOOP_READERS) $(if $(filter 1,$(LOOP_AIDED)),--aided) --jobs $(TGT_JOBS) \
 	  --summary $(LOOP_DIR)/summary.json | tee $(LOOP_DIR)/report.txt
 
 # Slips of the full set's first sectors, with the slicer and decision-aided;
