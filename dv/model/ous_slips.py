@@ -48,15 +48,20 @@ def genie(model, bits, idle):
 
 
 def first_slip(model, run, measure):
-    """Baud at which the instants first stray half a baud from the alignment of the first data window."""
+    """First data baud whose instant lies nearest to another bit than the first data baud's did.
+
+    The timing error is taken against the alignment of the first data
+    window, which may be the one after a slip inside that window, so a slip
+    is where the error's nearest whole number of bauds first changes.
+    """
     start, offset, _ = measure.windows[0]
     k = np.arange(start, len(run["times"]))
     j = k - offset
     inside = (j >= 0) & (j < len(model.ideal_time))
     k, j = k[inside], j[inside]
-    error = (run["times"][k] - model.ideal_time[j]) / model.spb
-    stray = np.nonzero(np.abs(error) > 0.5)[0]
-    return int(k[stray[0]]) if len(stray) else -1
+    whole = np.round((run["times"][k] - model.ideal_time[j]) / model.spb)
+    moved = np.nonzero(whole != whole[0])[0]
+    return int(k[moved[0]]) if len(moved) else -1
 
 
 def figures(model, run):
