@@ -265,6 +265,36 @@ def design_joint(osr, pw50_t, peak, snr_db, delay, target, coef, gains):
     return codes.reshape(2, JEQ_TAPS)
 
 
+def handoff_count(rstep, step, settle, window, block_code, late):
+    """Nominal bauds before the beat after the hand-off, as the unit counts them against the deadline.
+
+    The window ends on the beat that holds the last sample of its last
+    block, and the hand-off comes on that beat, or `late` beats after it,
+    but never before beat 8.
+    """
+    lb = min(block_code, 2) + 2
+    end = settle + ((window >> lb) << lb)
+    last = -(-(end << 24) // rstep) - 1
+    beat = max(8, last // 8 + late)
+    phase, count = 0, 0
+    for _ in range(beat + 1):
+        n = sum(1 for j in range(8) if phase + j * step < 8 * ONE)
+        count += n
+        phase += n * step - 8 * ONE
+    return count
+
+
+def two_reader_window(rstep, settle):
+    """Longest window of whole blocks whose two-reader hand-off, a beat after
+    the window, still meets the deadline, and the lag of about half its blocks."""
+    step = max(min(-(-(1 << 46) // rstep), STEP_MAX), STEP_MIN)
+    block = 4 << min(ACQ_BLOCK_CODE, 2)
+    window = ACQ_WINDOW
+    while window > 2 * block and handoff_count(rstep, step, settle, window, ACQ_BLOCK_CODE, 1) > ACQ_DEADLINE:
+        window -= block
+    return window, min(ACQ_LAG, (window // block + 1) // 2)
+
+
 def make_zone(osr_milli, pw50_centi, peak, snr_db, handoff, gears, step_ratio=1.0, bypass=False, acq=None,
               offsets=(0, 0), gains=None):
     """The 32 zone words of one sector and the design facts the model needs.
@@ -300,6 +330,8 @@ def make_zone(osr_milli, pw50_centi, peak, snr_db, handoff, gears, step_ratio=1.
     words[15] = (gears[0] & 0xFFFF) | ((gears[1] & 0xFFFF) << 16)
     words[16] = (handoff & 0xFFFF) | (int(bypass) << 16)
     settle, window, lag = acq if acq else (ACQ_SETTLE, ACQ_WINDOW, ACQ_LAG)
+    if gains is not None and not acq:
+        window, lag = two_reader_window(words[1], settle)
     words[17] = settle | (window << 8) | (ACQ_BLOCK_CODE << 16) | (lag << 18)
     words[18] = ACQ_DEADLINE | (ACQ_MIN_MAGNITUDE << 16)
     readers = None
