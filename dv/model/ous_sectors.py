@@ -42,8 +42,10 @@ LOOP = {
     "per_baud": (False, False, True),
 }
 
-# ous_2r closes its loop over 12 beats instead of 9
-LOOP_2R = dict(LOOP)
+# ous_2r closes its loop over 12 beats instead of 9, so its data gear runs
+# at 9/12 of the one-reader gain. Scaling the preamble gears as well cost
+# slips (make study-loop LOOP_READERS=2 LOOP_BYPASS=0 LOOP_SWEEP=latency).
+LOOP_2R = dict(LOOP, alpha=(1.0 / 16, 1.0 / 16, 3.0 / 320))
 
 
 def loop_shifts(gains, osr, loop=None):
