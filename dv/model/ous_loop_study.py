@@ -55,6 +55,13 @@ def candidates(sweep, readers=1):
         # decision-aided comparison
         for alpha, ratio in itertools.product((1 / 40, 1 / 80, 1 / 160, 1 / 320), (1 / 8, 1 / 4, 1.0)):
             programs.append(loop_program((192, 320), (1 / 16, 1 / 16, alpha), (1 / 8, 1 / 4, ratio)))
+    elif sweep == "pullin":
+        # Integral gains of the preamble gears, which must pull in what
+        # acquisition leaves of the frequency before the data gear
+        for gear0, gear1 in ((1 / 4, 1 / 2), (1 / 2, 1 / 2), (1 / 2, 1.0), (1.0, 1.0)):
+            programs.append(loop_program((192, 320), (1 / 16, 1 / 16, 1 / 80), (gear0, gear1, 1 / 4)))
+        for gear0, gear1 in ((1 / 4, 1 / 2), (1 / 2, 1.0)):
+            programs.append(loop_program((192, 320), (1 / 8, 1 / 16, 1 / 80), (gear0, gear1, 1 / 4)))
     elif sweep == "latency":
         # Gains for a loop of 12 beats: the one-reader gains, scaled by 9/12
         # and halved, for the preamble gears and the data gear
@@ -115,7 +122,7 @@ def main():
     parser.add_argument("dumps")
     parser.add_argument("--designs", required=True)
     parser.add_argument("--expect", type=int, default=0)
-    parser.add_argument("--sweep", choices=("tracking", "gears", "leaders", "narrow", "aided", "latency"), default="leaders")
+    parser.add_argument("--sweep", choices=("tracking", "gears", "leaders", "narrow", "aided", "pullin", "latency"), default="leaders")
     parser.add_argument("--readers", type=int, choices=(1, 2), default=1)
     parser.add_argument("--aided", action="store_true", help="also run each program with the written bits as decisions")
     parser.add_argument("--jobs", type=int, default=2)
