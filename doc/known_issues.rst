@@ -49,12 +49,22 @@ acquisition frequency error, 11.5 % of sectors (230),        The Cramer-Rao boun
 100 ppm at baud 120 in 99 %  median 493 ppm. The first       20 times what 99 % of sectors need. The
 of sectors                   attempt met 6 % of 48 sectors.  estimate is close to the bound.
 tracking RMS timing error,   2 of 2,000 sectors; median      Tentative decisions at a model output SNR of
-0.03 T                       0.061 T without a slip          about 8 dB. At 22 dB input SNR the median is
-                                                             0.028 T (``make study-ppm``). A narrower
-                                                             tracking gear is worse (``make study-loop
-                                                             LOOP_SWEEP=narrow``).
-no cycle slips               1,453 of 2,000 sectors without  As above, the detector loses its gain when
-                             a slip                          the decisions fail.
+0.03 T                       0.061 T without a slip          about 8 dB, and the loop itself. At 22 dB
+                                                             input SNR the median is 0.028 T (``make
+                                                             study-ppm``). With the written bits as
+                                                             decisions it is still 0.044 T, met in 31
+                                                             sectors (``make study-slips
+                                                             SLIP_SECTORS=2000``). A wider data gear is
+                                                             unstable over the loop's 9 beats and a
+                                                             narrower one falls behind the speed
+                                                             modulation (``make study-loop
+                                                             LOOP_SWEEP=aided LOOP_AIDED=1``).
+no cycle slips               1,453 of 2,000 sectors without  Decision errors. With the written bits as
+                             a slip                          decisions no sector slips (``make
+                                                             study-slips SLIP_SECTORS=2000``). The
+                                                             slips grow with PW50 as the equalized SNR
+                                                             falls, and come early in the data gear
+                                                             where acquisition left 1,000 ppm or more.
 output SNR within 0.5 dB of  1,254 of 2,000 sectors; median  Slipping sectors, and about 0.2 dB of
 the model                    loss 0.25 dB without a slip     interpolator error at OSR 1.25.
 sync index exact             1,789 of 2,000 sectors          Slips and timing error ahead of the mark.
