@@ -75,9 +75,12 @@ sync fractional phase within 612 of 2,000 sectors, median    The timing error at
 ``ous_2r`` misses the tracking, output SNR and sync targets too, measured
 in acquisition bypass from a random start phase (``make targets-2r-full``,
 2,000 sectors): output SNR within 0.5 dB in 1,194 sectors, slips in 237,
-sync index exact in 1,603, tracking RMS met in 87. Its loop runs on the
-one-reader gains with a delay of 12 beats instead of 9, which the harness
-has not retuned, and its acquisition targets are not measured.
+sync index exact in 1,603, tracking RMS met in 87. That set ran on the
+one-reader loop gains. The harness now scales the data gear by 9/12 for
+the loop's 12 beats, which gave slightly fewer slips on 120 sectors of the
+Python datapath (``make study-loop LOOP_READERS=2 LOOP_BYPASS=0
+LOOP_SWEEP=latency``), but the full set has not been run again, and its
+acquisition targets are not measured on the block.
 
 Checks not run
 --------------
@@ -177,11 +180,11 @@ Weaknesses
   sector and relies on the capture lock of ``ous_ctl`` to keep them
   steady. A bench that drives the unit alone must hold them over that
   span.
-- With the harness's acquisition window of 112 bauds and its deadline at
-  baud 120, the hand-off of two readers, a beat after the window, falls
-  past the deadline at OSR 1.25 in the Python model (sector 6 of ``make
-  targets-selftest``). An ous_2r run in acquisition mode needs a shorter
-  window at that rate.
+- The hand-off of two readers comes a beat after the window, so with the
+  112-baud window it fell past baud 120 at OSR 1.25 and in about half of
+  the zones below OSR 1.94. The harness shortens the window to 96 bauds
+  in those zones, which widens their acquisition bounds. The other zones
+  keep 112 bauds.
 - The ous_2r target harness writes the channel's reader offsets into the
   zone exactly and designs the joint taps from the known reader amplitudes.
   Nothing in the block estimates them, so the figures assume software

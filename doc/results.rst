@@ -849,8 +849,49 @@ the 2x5 minimum mean-square design on the two readers' baud-rate equalizer
 outputs (``dv/model/ous_common.py``), taking each reader's amplitude and
 its own noise, coloured by the equalizer. At OSR 2.00 with equal
 amplitudes, for example, it gives 5, -9, 147, -9, 5 (in 1/256) to each
-reader. The loop programming is that of the one-reader sets, so the loop
-runs with its delay of 12 beats on gains chosen for 9.
+reader.
+
+The loop of ``ous_2r`` is 12 beats long against 9 for one reader, so the
+harness programs its own gains. ``make study-loop LOOP_READERS=2
+LOOP_BYPASS=0 LOOP_SWEEP=latency`` (120 two-reader sectors drawn like the
+full set, acquisition in front, Python datapath) tried the one-reader
+gains, 9/12 of them and half of them, for the preamble gears (per beat)
+and the data gear (per baud) apart:
+
+============ ============ ========= ====== =========== =========== ===========
+gears 0, 1   gear 2       sectors   slips  median RMS  median RMS  SNR within
+                          with slip        error       error, no   0.5 dB
+                                                       slip
+============ ============ ========= ====== =========== =========== ===========
+1/16         1/80         7         52     0.046 T     0.046 T     104
+1/16         3/320        7         47     0.045 T     0.044 T     111
+1/16         1/160        15        61     0.067 T     0.063 T     72
+3/64         1/80         7         57     0.049 T     0.048 T     103
+3/64         3/320        10        47     0.046 T     0.045 T     104
+3/64         1/160        20        69     0.069 T     0.065 T     66
+1/32         1/80         10        75     0.051 T     0.048 T     99
+1/32         3/320        10        53     0.048 T     0.046 T     99
+1/32         1/160        25        107    0.073 T     0.066 T     61
+============ ============ ========= ====== =========== =========== ===========
+
+The first row is the one-reader rule. We took the second, which scales
+the data gear alone by 9/12: it has the fewest slips, the lowest RMS error
+and the most sectors within 0.5 dB, although the margin over the
+one-reader rule is small for 120 sectors, and 1 sector instead of 7
+reaches 0.03 T. Narrower preamble gears cost slips. Each gain is still
+rounded to a power of two, so the change moves the data gear's kp by one
+step in some zones only.
+
+Two readers hand off a beat after the window, so with the 112-baud window
+the hand-off came after baud 120 at OSR 1.25. The harness now counts the
+bauds to the hand-off beat as the unit does and shortens the window to 96
+bauds, at a lag of 3 blocks, in the zones where the count would pass the
+deadline. That is about half of the zones below OSR 1.94 (OSR 1.25
+included) and none above. Over 48 two-reader sectors with acquisition in
+front, 16 at each of OSR 1.25, 2.00 and 3.33, every sector handed off by
+baud 120, at baud 103 at OSR 1.25 and 116 at the others, and none failed
+(``make targets-2r-model TGT2_SECTORS=48 TGT2_BYPASS=0``). The shorter
+window has the wider Cramer-Rao bounds of a 96-baud window.
 
 The zones run in acquisition bypass with LMS off, as ``TGT_BYPASS=1`` sets
 them for one reader, so that the gain of two readers over one compares the
@@ -879,7 +920,8 @@ and LMS on, and matches in all 12 as well.
 
 The full set below was run on the final bench, which resets the block and
 starts every sector at a random phase (``make targets-2r-full``), and the
-Python copy matched the block in all 2,000 sectors. The clock-offset study
+Python copy matched the block in all 2,000 sectors. It ran on the one-reader
+loop gains, before the two-reader gains above, and has not been run again. The clock-offset study
 further down was measured with an earlier bench, which placed bit 0 on an
 NCO instant and did not reset the block between sectors, and has not been
 run again since.
