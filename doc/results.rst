@@ -267,8 +267,12 @@ sync fractional phase        within 1/32 T of the   met in 17                 me
 
 Every sector handed off between baud 112 and baud 119, and none failed
 acquisition. These runs programmed REF from the target, before the
-change described under Acquisition on clean preambles, and have not been
-run again since. The model's output SNR is about 8 dB in every OSR band, and
+change described under Acquisition on clean preambles. The full set has
+not been run again since. The reduced set has (``make targets``): the
+phase target is met in 28 of its 48 sectors against 26, with a median of
+0.033 T against 0.035 T and the jumps aimed at a median of 0.022 T, the
+frequency figures are unchanged, and the block still matches the Python
+copy in all 48 sectors. The model's output SNR is about 8 dB in every OSR band, and
 the sectors cover clock offsets up to 500 ppm.
 
 Both sets are bit-exact: the Python copy of the datapath and acquisition
@@ -890,8 +894,10 @@ deadline. That is about half of the zones below OSR 1.94 (OSR 1.25
 included) and none above. Over 48 two-reader sectors with acquisition in
 front, 16 at each of OSR 1.25, 2.00 and 3.33, every sector handed off by
 baud 120, at baud 103 at OSR 1.25 and 116 at the others, and none failed
-(``make targets-2r-model TGT2_SECTORS=48 TGT2_BYPASS=0``). The shorter
-window has the wider Cramer-Rao bounds of a 96-baud window.
+(``make targets-2r-model TGT2_SECTORS=48 TGT2_BYPASS=0``). The block
+itself, on the 12 sectors of ``make targets-2r-acq`` with LMS on, hands
+off by baud 120 in all of them and matches the Python copy bit for bit.
+The shorter window has the wider Cramer-Rao bounds of a 96-baud window.
 
 The zones run in acquisition bypass with LMS off, as ``TGT_BYPASS=1`` sets
 them for one reader, so that the gain of two readers over one compares the
