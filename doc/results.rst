@@ -435,8 +435,9 @@ by at most 0.0006 T and 9 ppm over 128 draws. The systematic error left in
 a noisy sector is therefore the block edges (up to 0.0032 T and 57 ppm at
 OSR 3.33), the arithmetic and the equalizer's rounding (at most 0.0017 T
 and 11 ppm, measured on clean sectors only), all well below the
-Cramer-Rao bounds above. The target figures on this page were measured
-with REF from the target and have not been run again since.
+Cramer-Rao bounds above. The full-set target figures on this page were
+measured with REF from the target. The reduced set was run again with the
+new REF (see Targets).
 
 LMS
 ---
