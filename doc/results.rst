@@ -337,29 +337,29 @@ the step the hand-off loads. The columns below are what each step adds to
 the aim (T) and to the step (ppm), with REF taken from the target as the
 harness did before. They add up to the first column.
 
-===== ====== ============ ======= ======= ============ ============= ============= ============
-OSR   PW50/T left         REF     demod-  lag, CORDIC, equalizer     ADC rounding  block edges
-                                  ulator  rounding     rounding
-===== ====== ============ ======= ======= ============ ============= ============= ============
-1.25  1.6    -0.0073 T,   -0.0039 0.0017  0.0000, -6   0.0017, 11    -0.0068, -51  0
+===== ====== ============ ======= =========== ============ ============= ============= ============
+OSR   PW50/T left         REF     demodulator lag, CORDIC, equalizer     ADC rounding  block edges
+                                              rounding     rounding
+===== ====== ============ ======= =========== ============ ============= ============= ============
+1.25  1.6    -0.0073 T,   -0.0039 0.0017      0.0000, -6   0.0017, 11    -0.0068, -51  0
              -45 ppm
-1.25  2.0    -0.0190 T,   -0.0109 0.0000  0.0003, 5    -0.0001, 0    -0.0082, -27  0
+1.25  2.0    -0.0190 T,   -0.0109 0.0000      0.0003, 5    -0.0001, 0    -0.0082, -27  0
              -26 ppm
-1.25  2.6    0.0158 T,    -0.0040 0.0008  -0.0002, -2  0.0003, 9     0.0190, 159   0
+1.25  2.6    0.0158 T,    -0.0040 0.0008      -0.0002, -2  0.0003, 9     0.0190, 159   0
              163 ppm
-2.00  1.6    -0.0090 T,   -0.0001 0.0085  -0.0003, -4  -0.0002, 1    -0.0168, -20  0
+2.00  1.6    -0.0090 T,   -0.0001 0.0085      -0.0003, -4  -0.0002, 1    -0.0168, -20  0
              -26 ppm
-2.00  2.0    0.0227 T,    0.0006  0.0085  -0.0002, -3  -0.0005, -2   0.0144, 34    0
+2.00  2.0    0.0227 T,    0.0006  0.0085      -0.0002, -3  -0.0005, -2   0.0144, 34    0
              26 ppm
-2.00  2.6    0.0179 T,    0.0010  0.0085  -0.0004, -3  -0.0001, -2   0.0090, 44    0
+2.00  2.6    0.0179 T,    0.0010  0.0085      -0.0004, -3  -0.0001, -2   0.0090, 44    0
              35 ppm
-3.33  1.6    -0.0076 T,   -0.0081 -0.0002 0.0001, 2    0.0001, 1     -0.0008, -15  0.0012, 23
+3.33  1.6    -0.0076 T,   -0.0081 -0.0002     0.0001, 2    0.0001, 1     -0.0008, -15  0.0012, 23
              7 ppm
-3.33  2.0    -0.0053 T,   -0.0067 -0.0002 -0.0002, -5  -0.0001, -1   -0.0013, -24  0.0032, 57
+3.33  2.0    -0.0053 T,   -0.0067 -0.0002     -0.0002, -5  -0.0001, -1   -0.0013, -24  0.0032, 57
              26 ppm
-3.33  2.6    -0.0041 T,   -0.0037 -0.0002 0.0003, -1   -0.0003, -4   -0.0012, -17  0.0009, 18
+3.33  2.6    -0.0041 T,   -0.0037 -0.0002     0.0003, -1   -0.0003, -4   -0.0012, -17  0.0009, 18
              -7 ppm
-===== ====== ============ ======= ======= ============ ============= ============= ============
+===== ====== ============ ======= =========== ============ ============= ============= ============
 
 The reciprocal step (``x * RSTEP`` in place of ``x / STEP``) and the onset
 of the preamble after the idle level add at most 0.0001 T and 4 ppm, so
