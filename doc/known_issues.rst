@@ -33,12 +33,22 @@ acquisition frequency error, 11.5 % of sectors (230),        The Cramer-Rao boun
 100 ppm at baud 120 in 99 %  median 493 ppm. The first       20 times what 99 % of sectors need. The
 of sectors                   attempt met 6 % of 48 sectors.  estimate is close to the bound.
 tracking RMS timing error,   2 of 2,000 sectors; median      Tentative decisions at a model output SNR of
-0.03 T                       0.061 T without a slip          about 8 dB. At 22 dB input SNR the median is
-                                                             0.028 T (``make study-ppm``). A narrower
-                                                             tracking gear is worse (``make study-loop
-                                                             LOOP_SWEEP=narrow``).
-no cycle slips               1,453 of 2,000 sectors without  As above, the detector loses its gain when
-                             a slip                          the decisions fail.
+0.03 T                       0.061 T without a slip          about 8 dB, and the loop itself. At 22 dB
+                                                             input SNR the median is 0.028 T (``make
+                                                             study-ppm``). With the written bits as
+                                                             decisions it is still 0.044 T, met in 31
+                                                             sectors (``make study-slips
+                                                             SLIP_SECTORS=2000``). A wider data gear is
+                                                             unstable over the loop's 9 beats and a
+                                                             narrower one falls behind the speed
+                                                             modulation (``make study-loop
+                                                             LOOP_SWEEP=aided LOOP_AIDED=1``).
+no cycle slips               1,453 of 2,000 sectors without  Decision errors. With the written bits as
+                             a slip                          decisions no sector slips (``make
+                                                             study-slips SLIP_SECTORS=2000``). The
+                                                             slips grow with PW50 as the equalized SNR
+                                                             falls, and come early in the data gear
+                                                             where acquisition left 1,000 ppm or more.
 output SNR within 0.5 dB of  1,254 of 2,000 sectors; median  Slipping sectors, and about 0.2 dB of
 the model                    loss 0.25 dB without a slip     interpolator error at OSR 1.25.
 sync index exact             1,789 of 2,000 sectors          Slips and timing error ahead of the mark.
@@ -47,11 +57,14 @@ sync fractional phase within 612 of 2,000 sectors, median    The timing error at
 ============================ =============================== ==============================================
 
 ``ous_2r`` misses the tracking, output SNR and sync targets too, measured
-on the earlier NCO in acquisition bypass from a random start phase (``make
-targets-2r-full``, 2,000 sectors): output SNR within 0.5 dB in 1,194 sectors, slips in 237,
-sync index exact in 1,603, tracking RMS met in 87. Its loop runs on the
-one-reader gains with a delay of 12 beats instead of 9, which the harness
-has not retuned, and its acquisition targets are not measured.
+on the earlier NCO in acquisition bypass from a random start phase (``make targets-2r-full``,
+2,000 sectors): output SNR within 0.5 dB in 1,194 sectors, slips in 237,
+sync index exact in 1,603, tracking RMS met in 87. That set ran on the
+one-reader loop gains. The harness now scales the data gear by 9/12 for
+the loop's 12 beats, which gave slightly fewer slips on 120 sectors of the
+Python datapath (``make study-loop LOOP_READERS=2 LOOP_BYPASS=0
+LOOP_SWEEP=latency``), but the full set has not been run again, and its
+acquisition targets are not measured on the block.
 
 Line coverage of ``ous_2r`` is 89.2% (576 of 646 points, ``make
 coverage``), below the 90% goal, so that target fails. Eight lines of
@@ -150,12 +163,26 @@ Weaknesses
   takes such a word from its bypass register, and ``ous_ctl`` reads the
   zone table only in the cycle after an enabled one. The macro runs pass
   with these unknowns in the models.
-- On clean preambles acquisition leaves up to about 0.03 T and 100 ppm
-  (``make targets-selftest``), a good part of both targets before any
-  noise. On the three clean sectors of the self-test, at OSR 1.25, 2.00
-  and 3.33, the jump was aimed 0.012, 0.032 and 0.006 T from the true
-  instant. The cause has not been traced. The harness takes the reference
-  phase from the target, as the datapath specification gives it.
+- On clean preambles acquisition still leaves up to 0.025 T and 163 ppm
+  (``make study-bias``, nine sectors). The largest part is the 6-bit ADC's
+  rounding of a noiseless, periodic preamble, which 16 dB of noise dithers
+  to at most 0.0006 T and 9 ppm in the mean. REF taken from the target
+  (up to 0.011 T) and the demodulator's half-step offset (0.0085 T at OSR
+  2.00) were two more causes, and the harness now programs both away
+  through REF. What stays in noisy sectors is the block edges, up to
+  0.0032 T and 57 ppm at OSR 3.33 where a block holds a fractional number
+  of samples. It follows the random phase of bit 0, so REF cannot take it
+  out, and removing it needs blocks weighted at their edges in the
+  datapath.
+- The demodulator's table is read at the middle of each 1/64-baud step
+  while the angle is truncated, so at OSRs where the positions fall on
+  step boundaries (2.00 exactly) the phase is off by half a step. The
+  harness compensates it in REF from RSTEP and the window. Rounding the
+  angle and reading a 65-entry table at whole steps would remove the need,
+  but the datapath specification, the RTL and the SV model have not been
+  changed.
+- The top-level testbench still programs REF from the target. Only the
+  target harness computes it as the datapath specification now gives it.
 - The acquisition unit adds about 35,000 cells (``make synth``), so
   ``ous_1r`` is near 100,000 cells against the rough 50,000 of the
   architecture. The lane positions, the lag history and the beat line are
@@ -164,11 +191,11 @@ Weaknesses
   sector and relies on the capture lock of ``ous_ctl`` to keep them
   steady. A bench that drives the unit alone must hold them over that
   span.
-- With the harness's acquisition window of 112 bauds and its deadline at
-  baud 120, the hand-off of two readers, a beat after the window, falls
-  past the deadline at OSR 1.25 in the Python model (sector 6 of ``make
-  targets-selftest``). An ous_2r run in acquisition mode needs a shorter
-  window at that rate, as ``acq_2r`` uses (80 bauds).
+- The hand-off of two readers comes a beat after the window, so with the
+  112-baud window it fell past baud 120 at OSR 1.25 and in about half of
+  the zones below OSR 1.94. The harness shortens the window to 96 bauds
+  in those zones, which widens their acquisition bounds. The other zones
+  keep 112 bauds.
 - The ous_2r target harness writes the channel's reader offsets into the
   zone exactly and designs the joint taps from the known reader amplitudes.
   Nothing in the block estimates them, so the figures assume software

@@ -73,8 +73,10 @@ The harness (``dv/model/ous_sectors.py``) programs one zone per sector.
   is baud 120 and the magnitude floor DMIN is 10. A clean preamble gives a
   magnitude of 57 at OSR 1.25 and PW50/T 2.0, and more at a higher OSR,
   while noise alone at 16 dB gave 0 in 20 trials (``make
-  targets-selftest``). The reference phase is computed from the
-  target as the datapath specification gives it. ``TGT_ACQ`` sets other
+  targets-selftest``). The reference phase REF is computed from the
+  equalized response at the preamble frequency with the demodulator's and
+  the interpolator's corrections, as the datapath specification gives it
+  (see Acquisition on clean preambles). ``TGT_ACQ`` sets other
   values of settle, window and lag (``make targets TGT_ACQ=8,96,3``).
 - Loop. Tracking starts in gear 0 on the beat after the hand-off. The
   shifts come from the expected detector gain (2T preamble for gears 0 and
@@ -264,7 +266,13 @@ sync fractional phase        within 1/32 T of the   met in 17                 me
 ============================ ====================== ========================= =========================
 
 Every sector handed off between baud 112 and baud 119, and none failed
-acquisition. The model's output SNR is about 8 dB in every OSR band, and
+acquisition. These runs programmed REF from the target, before the
+change described under Acquisition on clean preambles. The full set has
+not been run again since. The reduced set has (``make targets``): the
+phase target is met in 28 of its 48 sectors against 26, with a median of
+0.033 T against 0.035 T and the jumps aimed at a median of 0.022 T, the
+frequency figures are unchanged, and the block still matches the Python
+copy in all 48 sectors. The model's output SNR is about 8 dB in every OSR band, and
 the sectors cover clock offsets up to 500 ppm.
 
 Both sets are bit-exact: the Python copy of the datapath and acquisition
@@ -313,6 +321,123 @@ For comparison, the first attempt used a 96-baud window after 8 bauds of
 settle at a lag of 3 blocks (``make targets TGT_ACQ=8,96,3``, the reduced
 set). It met the phase target in 25 and the frequency target in 3 of the
 48 sectors, with medians of 0.040 T and 605 ppm, and 17 sectors slipped.
+
+Acquisition on clean preambles
+------------------------------
+
+On a noiseless, jitter-free preamble acquisition should put the jump on
+the true instant and load the true step. It comes close but not exactly,
+and ``make study-bias`` traces why on nine clean sectors, at OSR 1.25,
+2.00 and 3.33 and PW50/T 1.6, 2.0 and 2.6, with no offsets and no speed
+modulation. It runs the bit-true Python copy of acquisition, then makes
+one step at a time exact in floating point and prints what is left after
+each. The aim is where the jump puts the first baud that the new timing
+serves, against the nearest true instant, and the step error is that of
+the step the hand-off loads. The columns below are what each step adds to
+the aim (T) and to the step (ppm), with REF taken from the target as the
+harness did before. They add up to the first column.
+
+===== ====== ============ ======= =========== ============ ============= ============= ============
+OSR   PW50/T left         REF     demodulator lag, CORDIC, equalizer     ADC rounding  block edges
+                                              rounding     rounding
+===== ====== ============ ======= =========== ============ ============= ============= ============
+1.25  1.6    -0.0073 T,   -0.0039 0.0017      0.0000, -6   0.0017, 11    -0.0068, -51  0
+             -45 ppm
+1.25  2.0    -0.0190 T,   -0.0109 0.0000      0.0003, 5    -0.0001, 0    -0.0082, -27  0
+             -26 ppm
+1.25  2.6    0.0158 T,    -0.0040 0.0008      -0.0002, -2  0.0003, 9     0.0190, 159   0
+             163 ppm
+2.00  1.6    -0.0090 T,   -0.0001 0.0085      -0.0003, -4  -0.0002, 1    -0.0168, -20  0
+             -26 ppm
+2.00  2.0    0.0227 T,    0.0006  0.0085      -0.0002, -3  -0.0005, -2   0.0144, 34    0
+             26 ppm
+2.00  2.6    0.0179 T,    0.0010  0.0085      -0.0004, -3  -0.0001, -2   0.0090, 44    0
+             35 ppm
+3.33  1.6    -0.0076 T,   -0.0081 -0.0002     0.0001, 2    0.0001, 1     -0.0008, -15  0.0012, 23
+             7 ppm
+3.33  2.0    -0.0053 T,   -0.0067 -0.0002     -0.0002, -5  -0.0001, -1   -0.0013, -24  0.0032, 57
+             26 ppm
+3.33  2.6    -0.0041 T,   -0.0037 -0.0002     0.0003, -1   -0.0003, -4   -0.0012, -17  0.0009, 18
+             -7 ppm
+===== ====== ============ ======= =========== ============ ============= ============= ============
+
+The reciprocal step (``x * RSTEP`` in place of ``x / STEP``) and the onset
+of the preamble after the idle level add at most 0.0001 T and 4 ppm, so
+they have no column. The causes are these.
+
+- REF. The target's response at the preamble frequency is the equalized
+  response sampled at the bauds, so it holds the preamble's third
+  harmonic aliased onto the fundamental, while the demodulator, which
+  takes every sample, measures the fundamental alone. At OSR 2.00 the two
+  agree within 0.001 T, and elsewhere they differ by up to 0.011 T.
+- Demodulator. The angle is truncated to 1/64 baud and the quarter-wave
+  table is read at the middle of each step. At OSR 2.00 every sample sits
+  on a step boundary and is turned half a step too far, which moves the
+  phase by 1/128 baud (0.0078 T computed, 0.0085 T measured with the
+  table's rounding). At OSR 1.25 a fifth of the samples do, and at OSR
+  3.33 the positions fill the steps evenly.
+- Lag products, CORDIC and rounding. The fixed-point arithmetic from the
+  block sums to the jump adds at most 0.0004 T and 6 ppm.
+- Equalizer rounding. The equalizer's 10-bit output adds at most
+  0.0017 T and 11 ppm.
+- ADC rounding. The 6-bit ADC rounds a noiseless, periodic readback with
+  an error that repeats with the preamble, so it has a component at the
+  preamble frequency that the estimator cannot tell from the signal. This
+  is the largest term on clean sectors, up to 0.019 T and 159 ppm. At
+  16 dB input SNR the noise dithers the rounding, and the mean change it
+  makes over 128 noise draws a sector is given in the next table.
+- Block edges. At OSR 3.33 a 16-baud block holds 53 or 54 samples, so the
+  image of the preamble at twice its frequency does not cancel within a
+  block, and it differs from block to block with the sample phase. Cutting
+  each block exactly at its edges removes it. At OSR 1.25 and 2.00 a block
+  holds a whole number of preamble periods in samples (20 and 32) and the
+  term is 0. Because it follows the random phase of bit 0, software
+  cannot program it away.
+
+The harness now programs REF as the datapath specification gives it
+(Acquisition, hand-off, failure and the jump): the phase of the equalized
+preamble's fundamental at a true instant, less the demodulator's mean
+offset over the window, plus half a step of mu. The last term centres the
+instants that the interpolator uses, which are truncated to 1/64 sample,
+on the aim. With that REF the same sectors leave the following. The NCO
+columns give the instant of baud 120 with the jump and the new step, exact
+and as stamped (mu truncated), which is what the targets measure. The last
+column is the mean change that ADC rounding makes at 16 dB input SNR.
+
+===== ====== ========= ======== ========== ========== ================
+OSR   PW50/T aim       step     NCO at     stamped at ADC rounding at
+                                baud 120   baud 120   16 dB, mean
+===== ====== ========= ======== ========== ========== ================
+1.25  1.6    0.0013 T  -45 ppm  0.0011 T   -0.0052 T  0.0002 T, 4 ppm
+1.25  2.0    -0.0034 T -26 ppm  -0.0035 T  -0.0079 T  0.0003 T, -1 ppm
+1.25  2.6    0.0245 T  163 ppm  0.0252 T   0.0203 T   -0.0002 T, -6 ppm
+2.00  1.6    -0.0128 T -26 ppm  -0.0131 T  -0.0141 T  0.0000 T, 4 ppm
+2.00  2.0    0.0182 T  26 ppm   0.0184 T   0.0169 T   -0.0004 T, -5 ppm
+2.00  2.6    0.0130 T  35 ppm   0.0133 T   0.0092 T   0.0006 T, 9 ppm
+3.33  1.6    0.0028 T  7 ppm    0.0029 T   -0.0011 T  -0.0003 T, -3 ppm
+3.33  2.0    0.0038 T  26 ppm   0.0039 T   0.0034 T   -0.0001 T, -1 ppm
+3.33  2.6    0.0019 T  -7 ppm   0.0019 T   0.0000 T   -0.0001 T, 0 ppm
+===== ====== ========= ======== ========== ========== ================
+
+The aim now sits half a step of mu (0.0063 T at OSR 1.25, 0.0023 T at
+3.33) late on purpose, and the stamped instant is centred instead. On
+these nine sectors the NCO puts baud 120 where the jump aimed it, within
+0.0007 T, so no part of the jump waited in the NCO's carry, and the
+stamped phase differs from it only by the truncation of mu. The
+self-test's clean sector at OSR 2.00 is one where the jump waits: it is
+aimed 0.027 T from the true instant, and the NCO is still 0.46 T off at
+baud 120 (``make targets-selftest``, see the known issues).
+
+What the harness REF leaves on clean sectors is the ADC's rounding of a
+noiseless preamble, up to 0.019 T and 159 ppm, and at OSR 3.33 the block
+edges. At 16 dB the noise dithers the rounding, which then moves the mean
+by at most 0.0006 T and 9 ppm over 128 draws. The systematic error left in
+a noisy sector is therefore the block edges (up to 0.0032 T and 57 ppm at
+OSR 3.33), the arithmetic and the equalizer's rounding (at most 0.0017 T
+and 11 ppm, measured on clean sectors only), all well below the
+Cramer-Rao bounds above. The full-set target figures on this page were
+measured with REF from the target. The reduced set was run again with the
+new REF (see Targets).
 
 LMS
 ---
@@ -426,6 +551,123 @@ loop tracked within 0.15 T, the tentative decisions were already wrong in
 decisions were wrong, the detector lost its gain, and the NCO ran off by
 about 3,000 ppm for the rest of the sector. We do not expect any choice of
 gains to remove the slips at 16 dB with decisions this poor.
+
+Cycle slips
+-----------
+
+``make study-slips`` tells the loop's own slips from those that follow
+decision errors. It takes the first sectors of the full set (200 by
+default, ``SLIP_SECTORS=2000`` for all of them, the same draws as ``make
+targets-full``), has the channel bench dump them, and runs the Python copy
+of the datapath on every dump twice. The first run is the datapath as
+specified. In the second the slicer's decision is replaced by the written
+level of the bit whose true instant lies nearest to the baud
+(decision-aided), and everything else, acquisition, loop programming and
+NCO included, stays as it is. Slips and the RMS timing error are measured
+as in the targets. The target prints every slipping sector with the baud
+of its first slip (the first data baud whose instant lies nearest to
+another bit than that of the first data baud did), the gear then in use, the acquisition errors at baud 120, the distance of its samples per
+bit from the nearest 8/n and its PW50, and then the groups below. The
+whole set, with REF as the harness now programs it, gives:
+
+=============================== ======= =========== ====== =========== =========== ====== ===========
+group                           sectors slipping    slips  median RMS  slipping    slips  median RMS
+                                        (slicer)           no slip     (aided)            (aided)
+=============================== ======= =========== ====== =========== =========== ====== ===========
+all sectors                     2,000   525         2,236  0.061 T     0           0      0.044 T
+distance 0 to 0.005 sample      42      12          52     0.058 T     0           0      0.044 T
+distance 0.005 to 0.02          114     29          132    0.065 T     0           0      0.047 T
+distance 0.02 to 0.05           218     64          271    0.063 T     0           0      0.047 T
+distance 0.05 to 0.1            376     106         464    0.063 T     0           0      0.048 T
+distance 0.1 to 0.2             542     140         581    0.063 T     0           0      0.046 T
+distance 0.2 and more           708     174         736    0.056 T     0           0      0.039 T
+acquisition below 300 ppm       626     124         381    0.058 T     0           0      0.042 T
+acquisition 300 to 1,000 ppm    1,029   219         834    0.061 T     0           0      0.044 T
+acquisition 1,000 ppm and more  345     182         1,021  0.068 T     0           0      0.047 T
+PW50/T 1.60 to 1.94             635     22          124    0.050 T     0           0      0.039 T
+PW50/T 1.94 to 2.27             648     115         385    0.065 T     0           0      0.042 T
+PW50/T 2.27 to 2.61             717     388         1,727  0.092 T     0           0      0.049 T
+=============================== ======= =========== ====== =========== =========== ====== ===========
+
+The distance is that of the channel's samples per bit from the nearest
+8/n for a whole n, in samples. The median RMS of the decision-aided run
+is taken over every sector, since none slips.
+
+With the written bits in place of the decisions no sector slips, so the
+loop and its programming do not slip on their own, and every slip of the
+datapath follows decision errors. The slips grow steeply with PW50, from
+3 % of the sectors at PW50/T below 1.94 to 54 % above 2.27, as the
+equalized SNR falls. They do not depend on the distance from 8/n, where
+the NCO's carry can hold a negative jump back (between 25 and 29 % of
+the sectors slip in every group).
+
+All but 5 first slips fall in gear 2 (quartiles of all first slips at
+bauds 646, 1,368 and 2,455), and acquisition's frequency error sets when.
+The 182 slipping sectors that acquisition left 1,000 ppm or more off have
+their first slip at a median of baud 561, and 126 of them before baud 700,
+soon after the data gear takes over at baud 320, while the 124 left below
+300 ppm slip late, at a median of baud 2,430. A sector left 1,000 ppm or
+more off slips in 53 % of cases, against 20 % below 300 ppm. With correct
+decisions the loop pulls in those frequency errors without a slip, but
+with the slicer the phase error of the pull-in costs decisions.
+
+Faster integral gains in gears 0 and 1 would pull in more of the
+frequency before the data gear. ``make study-loop LOOP_SWEEP=pullin
+LOOP_SECTORS=160`` tried them with acquisition in front:
+
+================== ================== ========= ====== ==========
+gear 0 integral    gear 1 integral    sectors   slips  median RMS
+                                      with slip
+================== ================== ========= ====== ==========
+1/8 (harness)      1/4                40        174    0.068 T
+1/4                1/2                38        157    0.068 T
+1/2                1/2                36        159    0.068 T
+1/2                1                  50        296    0.076 T
+1                  1                  50        295    0.075 T
+================== ================== ========= ====== ==========
+
+Up to four times the harness's integral gains change the slipping sectors
+by at most 4 of 160, which is within the scatter of a set this size, and
+more than that adds slips. A gear 0 gain of 1/8 per beat (at integral
+gains of 1/4 and 1/2) gave 39 sectors and 191 slips. We kept the harness
+rule.
+
+
+Even with correct decisions the RMS timing error has a median of
+0.044 T, and only 31 of the 2,000 sectors reach 0.03 T. ``make study-loop
+LOOP_SWEEP=aided LOOP_AIDED=1`` sweeps the data gear with both kinds of
+decision on 60 sectors drawn like the full set:
+
+===================== ========= ====== ========== ========= ====== ==========
+gear 2                slicer                      decision-aided
+--------------------- --------------------------- ---------------------------
+(integral)            sectors   slips  median     sectors   slips  median
+                      with slip        RMS        with slip        RMS
+===================== ========= ====== ========== ========= ====== ==========
+1/40 per baud (1/8)   22        140    0.102 T    4         15     0.061 T
+1/40 per baud (1/4)   31        230    0.159 T    10        75     0.069 T
+1/40 per baud (1)     60        636    18.9 T     60        615    33.6 T
+1/80 per baud (1/8)   14        30     0.094 T    0         0      0.042 T
+1/80 per baud (1/4)   13        51     0.066 T    0         0      0.041 T
+1/80 per baud (1)     34        260    0.205 T    7         54     0.064 T
+1/160 per baud (1/8)  48        105    0.204 T    0         0      0.067 T
+1/160 per baud (1/4)  41        87     0.208 T    0         0      0.054 T
+1/160 per baud (1)    14        56     0.073 T    0         0      0.039 T
+1/320 per baud (1/8)  60        151    0.248 T    1         1      0.145 T
+1/320 per baud (1/4)  59        152    0.237 T    0         0      0.132 T
+1/320 per baud (1)    54        130    0.252 T    0         0      0.068 T
+===================== ========= ====== ========== ========= ====== ==========
+
+The harness rule (1/80 per baud, 1/4) has the fewest slips and the lowest
+RMS error with the slicer. With correct decisions a wider gear 2 slips by
+itself, because the loop's 9 beats of delay leave it too little phase
+margin, and a narrower one falls behind the speed modulation (0.33 T of
+phase either side over 4,096 bits) and the clock offset. The best
+decision-aided figure, 0.039 T with 1/160 per baud and a full integral
+gain, is still above 0.03 T, and that program slips more with the
+slicer. So the loop programming has no fault that these sweeps can show,
+and we kept it. The slips come from the decisions, and the RMS target is
+out of reach of this loop at 16 dB even with correct decisions.
 
 Clock offset and input SNR
 --------------------------
@@ -612,8 +854,51 @@ the 2x5 minimum mean-square design on the two readers' baud-rate equalizer
 outputs (``dv/model/ous_common.py``), taking each reader's amplitude and
 its own noise, coloured by the equalizer. At OSR 2.00 with equal
 amplitudes, for example, it gives 5, -9, 147, -9, 5 (in 1/256) to each
-reader. The loop programming is that of the one-reader sets, so the loop
-runs with its delay of 12 beats on gains chosen for 9.
+reader.
+
+The loop of ``ous_2r`` is 12 beats long against 9 for one reader, so the
+harness programs its own gains. ``make study-loop LOOP_READERS=2
+LOOP_BYPASS=0 LOOP_SWEEP=latency`` (120 two-reader sectors drawn like the
+full set, acquisition in front, Python datapath) tried the one-reader
+gains, 9/12 of them and half of them, for the preamble gears (per beat)
+and the data gear (per baud) apart:
+
+============ ============ ========= ====== =========== =========== ===========
+gears 0, 1   gear 2       sectors   slips  median RMS  median RMS  SNR within
+                          with slip        error       error, no   0.5 dB
+                                                       slip
+============ ============ ========= ====== =========== =========== ===========
+1/16         1/80         7         52     0.046 T     0.046 T     104
+1/16         3/320        7         47     0.045 T     0.044 T     111
+1/16         1/160        15        61     0.067 T     0.063 T     72
+3/64         1/80         7         57     0.049 T     0.048 T     103
+3/64         3/320        10        47     0.046 T     0.045 T     104
+3/64         1/160        20        69     0.069 T     0.065 T     66
+1/32         1/80         10        75     0.051 T     0.048 T     99
+1/32         3/320        10        53     0.048 T     0.046 T     99
+1/32         1/160        25        107    0.073 T     0.066 T     61
+============ ============ ========= ====== =========== =========== ===========
+
+The first row is the one-reader rule. We took the second, which scales
+the data gear alone by 9/12: it has the fewest slips, the lowest RMS error
+and the most sectors within 0.5 dB, although the margin over the
+one-reader rule is small for 120 sectors, and 1 sector instead of 7
+reaches 0.03 T. Narrower preamble gears cost slips. Each gain is still
+rounded to a power of two, so the change moves the data gear's kp by one
+step in some zones only.
+
+Two readers hand off a beat after the window, so with the 112-baud window
+the hand-off came after baud 120 at OSR 1.25. The harness now counts the
+bauds to the hand-off beat as the unit does and shortens the window to 96
+bauds, at a lag of 3 blocks, in the zones where the count would pass the
+deadline. That is about half of the zones below OSR 1.94 (OSR 1.25
+included) and none above. Over 48 two-reader sectors with acquisition in
+front, 16 at each of OSR 1.25, 2.00 and 3.33, every sector handed off by
+baud 120, at baud 103 at OSR 1.25 and 116 at the others, and none failed
+(``make targets-2r-model TGT2_SECTORS=48 TGT2_BYPASS=0``). The block
+itself, on the 12 sectors of ``make targets-2r-acq`` with LMS on, hands
+off by baud 120 in all of them and matches the Python copy bit for bit.
+The shorter window has the wider Cramer-Rao bounds of a 96-baud window.
 
 The zones run in acquisition bypass with LMS off, as ``TGT_BYPASS=1`` sets
 them for one reader, so that the gain of two readers over one compares the
@@ -642,7 +927,8 @@ and LMS on, and matches in all 12 as well.
 
 The full set below was run on the final bench, which resets the block and
 starts every sector at a random phase (``make targets-2r-full``), and the
-Python copy matched the block in all 2,000 sectors. The clock-offset study
+Python copy matched the block in all 2,000 sectors. It ran on the one-reader
+loop gains, before the two-reader gains above, and has not been run again. The clock-offset study
 further down was measured with an earlier bench, which placed bit 0 on an
 NCO instant and did not reset the block between sectors, and has not been
 run again since.
