@@ -80,9 +80,13 @@ ci:
 	@scripts/run_checks.sh $(CI_TARGETS)
 
 # Deliberate test bugs: each row of dv/mutants/mutants.tsv in a copy of the RTL
-.PHONY: mutants
+.PHONY: mutants mutants-find
 mutants:
 	@python3 scripts/mutants.py run
+
+# The runs of each row's whole suite that fail on its mutant: make mutants-find IDS=10,11
+mutants-find:
+	@python3 scripts/mutants.py find --ids $(IDS)
 
 # Equivalence proof of one mutant row against its module: make mutant-prove ID=n,
 # with VALID=output to compare the other outputs only while that one is high,
