@@ -240,7 +240,8 @@ def run(args):
     results = []
 
     # Every test must pass on an unmutated copy, or its kills mean nothing
-    tests = sorted({row["test"] for row in rows})
+    settled = ("waived", "equivalent")
+    tests = sorted({row["test"] for row in rows if not row["note"].startswith(settled)})
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         checks = {test: pool.submit(baseline_check, root, work, test, index) for index, test in enumerate(tests)}
         baseline = {test: future.result() for test, future in checks.items()}
