@@ -66,46 +66,24 @@ Python datapath (``make study-loop LOOP_READERS=2 LOOP_BYPASS=0
 LOOP_SWEEP=latency``), but the full set has not been run again, and its
 acquisition targets are not measured on the block.
 
-Line coverage of ``ous_2r`` is 89.2% (576 of 646 points, ``make
-coverage``), below the 90% goal, so that target fails. Eight lines of
-ous_tl_csa are executed by no instance of the module in either top, and
-they make 64 of the 70 missed points on ``ous_2r`` (24 of 35 on ``ous_1r``,
-which meets the goal at 93.8%). No exclusion is made for them, because the
-reason they never run has not been established from the specification. The
-other six points are in acquisition.
-
 Checks not run
 --------------
 
 ================================== ============================================
 check                              reason
 ================================== ============================================
-acq_none and acq_short on ous_2r   Both fail in ``make coverage``, which runs
-                                   them on ``ous_2r`` (seeds 47 and 48), and
-                                   in the simulator. A failed acquisition sets
-                                   ACQ_FAIL and raises ``irq`` on time, but
-                                   the sector's TLAST beat has no bad flag and
-                                   SECTOR_INFO bits 16 and 19 read 0, where
-                                   the datapath specification makes every
-                                   failed sector bad (``acq_none``: TLAST beat
-                                   in cycle 320, TUSER 0x001 against 0x101).
-                                   The same tests pass on ``ous_1r``. A
-                                   failing run writes no coverage data, so
-                                   the cover points ``acq.fail_magnitude``
-                                   and ``acq.fail_sector_end`` read 0 on
-                                   ``ous_2r`` and fail the coverage target.
 other ous_1r tests on ous_2r       ``acq_hold`` and ``acq_latency`` expect the
                                    one-reader hand-off beat, ``acq_half`` an
                                    angle that two readers do not give
                                    exactly, ``acq_asperity`` fails at the
-                                   deadline on two readers, ``lms_regs``
-                                   expects the ous_1r register map, and
-                                   ``lms_hold`` stops on the equalizer
-                                   checker's hold assertion for reader 1. They
-                                   were run by hand on the ``ous_2r``
-                                   coverage build and are in no list, so the
-                                   failure at the deadline is covered on
-                                   ``ous_1r`` only.
+                                   deadline on two readers (its test expects
+                                   the one-reader hand-off), and ``lms_regs``
+                                   expects the ous_1r register map. They
+                                   were run by hand on ``ous_2r`` and are in
+                                   no list, so the failure at the deadline is
+                                   covered on ``ous_1r`` only. ``lms_hold``
+                                   passes on ``ous_2r`` since its checker
+                                   takes the two-reader delay.
 make pnr, equivalence of the       Not run. Only synthesis and its timing have
 routed netlist                     been run (``make synth``).
 gate-level test of a routed        ``make gate`` runs the synthesized netlist
