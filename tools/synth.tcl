@@ -36,7 +36,12 @@ read_rtl {*}$options {*}$sources
 set_design_rules -same_polarity
 link_design $top
 read_sdc $sdc
-synthesize -effort medium
+# Inner stages guide the equivalence checker and leave the netlist as it is
+set synth_options {-effort medium}
+if {[info exists ::env(SYNTH_STAGES)]} {
+  lappend synth_options -stages $::env(SYNTH_STAGES)
+}
+synthesize {*}$synth_options
 
 write_verilog $out_dir/$top.v
 report_checks -path_count 20 > $out_dir/timing.rpt

@@ -15,4 +15,14 @@ elab_run = $(ELAB_BIN) lint --top $(2) --rules chip --no-latches -f $(1) > $(3) 
 # Synthesis: $(call synth_run,FILELIST,TOP,SDC,OUTDIR)
 synth_run = tools/synth.sh $(1) $(2) $(3) $(4)
 
-TOOL_VERSIONS = $(SIM_BIN) --version; $(ELAB_BIN) --version
+TOOL_VERSIONS = $(SIM_BIN) --version; $(ELAB_BIN) --version; $(PNR_BIN) -version; $(EQ_BIN) --version
+
+# Layout: synthesis, then the OpenROAD flow scripts on the router.
+# $(call pnr_run,TOP,CONFIG,WORK_DIR)
+PNR_BIN := /usr/local/bin/laypnr
+PNR_CORES ?= 6
+pnr_run = PNR_BIN=$(PNR_BIN) NUM_CORES=$(PNR_CORES) tools/pnr.sh $(1) $(2) $(3)
+
+# Equivalence of the routed netlist to the RTL: $(call eqcheck_run,TOP,WORK_DIR)
+EQ_BIN := eqcheck
+eqcheck_run = NUM_CORES=$(PNR_CORES) tools/eqcheck.sh $(1) $(2)
