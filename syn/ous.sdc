@@ -1,21 +1,35 @@
 # Ouessant-RC timing constraints, ASAP7 units (ps)
 set clk_period 3000
+
+# Ports
+# The neighbours launch and capture on the same 333 MHz clock from
+# registers at their own edge, so each side keeps a fifth of the cycle for
+# its clock-to-out or setup and its wire.
 set in_max 600
-set in_min 50
 set out_max 600
+# The fastest neighbour register and the shortest wire still take 50 ps
+# before a new value reaches our port, and the neighbour's hold time is
+# covered by the same 50 ps on the way out.
+set in_min 50
 set out_min 50
 
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 60 [get_clocks clk]
 
-# Inputs and outputs are registered at the block edge, so a fifth of the
-# cycle is left to the surrounding logic on either side.
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $in_max -clock clk $data_inputs
-set_input_delay -min $in_min -clock clk $data_inputs
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $in_max -clock clk $inputs
+set_input_delay -min $in_min -clock clk $inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
 # The reset is released through the synchronizer, so only its removal at
-# the first flop matters; the asynchronous assertion is not timed.
+# the first flop matters and the asynchronous assertion is not timed.
 set_false_path -from [get_ports rst_n]
+
+# Until placement the synchronized reset reaches every register on one
+# unbuffered net, so only data pins are timed there. The layout flow puts
+# the recovery and removal checks back once the net is buffered
+# (pnr/time_resets.tcl).
+set reset_pins [all_registers -async_pins]
+set_false_path -to $reset_pins
+set_false_path -through $reset_pins
