@@ -48,6 +48,23 @@ synth:
 	  $(call synth_run,rtl/$$top.f,$$top,syn/ous.sdc,$(BUILD)/synth/$$top) OUS_MACROS SYNTHESIS || exit 1; \
 	done
 
+# Layout and equivalence of each top, outside CI. The results table goes to
+# pnr/results.rst under the build folder.
+PNR_TOPS ?= $(TOPS)
+
+.PHONY: pnr
+pnr:
+	@for top in $(PNR_TOPS); do \
+	  $(call pnr_run,$$top,pnr/config.mk,$(BUILD)/pnr/$$top) || exit 1; \
+	done
+	@status=0; \
+	python3 scripts/pnr_report.py $(addprefix $(BUILD)/pnr/,$(PNR_TOPS)) > $(BUILD)/pnr/results.rst || status=1; \
+	cat $(BUILD)/pnr/results.rst; \
+	for top in $(PNR_TOPS); do \
+	  $(call eqcheck_run,$$top,$(BUILD)/pnr/$$top) || status=1; \
+	done; \
+	exit $$status
+
 # One unit alone, for its size: make synth-unit UNIT=ous_fse
 UNIT ?= ous_fse
 
