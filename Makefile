@@ -48,22 +48,34 @@ synth:
 	  $(call synth_run,rtl/$$top.f,$$top,syn/ous.sdc,$(BUILD)/synth/$$top) OUS_MACROS SYNTHESIS || exit 1; \
 	done
 
-# Layout and equivalence of each top, outside CI. The results table goes to
-# pnr/results.rst under the build folder.
+# Layout and equivalence of each top, outside CI. A top is laid out again
+# only when its sources, constraints or settings change. The results table
+# goes to pnr/results.rst under the build folder.
 PNR_TOPS ?= $(TOPS)
+PNR_DIR := $(BUILD)/pnr
+PNR_INPUTS := $(wildcard rtl/*.v rtl/*.f rtl/include/*) syn/ous.sdc $(wildcard pnr/*) \
+	tools/pnr.sh tools/synth.sh tools/synth.tcl
 
 .PHONY: pnr
-pnr:
-	@for top in $(PNR_TOPS); do \
-	  $(call pnr_run,$$top,pnr/config.mk,$(BUILD)/pnr/$$top) || exit 1; \
-	done
+pnr: $(foreach top,$(PNR_TOPS),$(PNR_DIR)/$(top)/equivalent.ok)
 	@status=0; \
-	python3 scripts/pnr_report.py $(addprefix $(BUILD)/pnr/,$(PNR_TOPS)) > $(BUILD)/pnr/results.rst || status=1; \
-	cat $(BUILD)/pnr/results.rst; \
-	for top in $(PNR_TOPS); do \
-	  $(call eqcheck_run,$$top,$(BUILD)/pnr/$$top) || status=1; \
-	done; \
+	python3 scripts/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_TOPS)) > $(PNR_DIR)/results.rst || status=$$?; \
+	cat $(PNR_DIR)/results.rst; \
 	exit $$status
+
+$(PNR_DIR)/%/layout.ok: $(PNR_INPUTS)
+	$(call pnr_run,$*,pnr/config.mk,$(PNR_DIR)/$*)
+	touch $@
+
+$(PNR_DIR)/%/equivalent.ok: $(PNR_DIR)/%/layout.ok tools/eqcheck.sh
+	$(call eqcheck_run,$*,$(PNR_DIR)/$*)
+	touch $@
+
+.PRECIOUS: $(PNR_DIR)/%/layout.ok
+
+# One layout at a time, also under make -j: each waits for the one before it
+pnr_after = $(if $(word 2,$(1)),$(eval $(word 2,$(1)): | $(word 1,$(1)))$(call pnr_after,$(wordlist 2,$(words $(1)),$(1))))
+$(call pnr_after,$(PNR_TOPS:%=$(PNR_DIR)/%/layout.ok))
 
 # One unit alone, for its size: make synth-unit UNIT=ous_fse
 UNIT ?= ous_fse
