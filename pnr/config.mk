@@ -30,6 +30,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export PLACE_DENSITY    = 0.55
 
+# Hold is repaired to 10 ps on the estimated wires, because the extracted
+# wires of the routed design can take a fraction of a picosecond back
+export HOLD_SLACK_MARGIN = 10
+
 # The synchronized reset is timed once the placer has buffered it
 export PRE_CTS_TCL      = $(PROJECT_HOME)/pnr/time_resets.tcl
 export POST_FINAL_REPORT_TCL = $(PROJECT_HOME)/pnr/corner_report.tcl
