@@ -20,6 +20,8 @@ SYNTH_STAGES=$work/synth/stages "$here/synth.sh" "rtl/$top.f" "$top" syn/ous.sdc
 cp "$work/synth/$top.v" "$results/1_2_yosys.v"
 cp syn/ous.sdc "$results/1_2_yosys.sdc"
 
+# The flow's own steps run one after another, whatever make -j the caller has
+unset MAKEFLAGS MFLAGS MAKELEVEL
 start=$(date +%s)
 if ! make -f "$flow/Makefile" DESIGN_CONFIG="$config" DESIGN_NAME="$top" WORK_HOME="$work" \
     OPENROAD_EXE="$router" NUM_CORES="$cores" \
