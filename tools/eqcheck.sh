@@ -19,7 +19,8 @@ if [ ! -s "$work/$netlist" ]; then
   exit 1
 fi
 
-# Reference of the RTL, macros kept as boxes
+# Reference of the RTL, with the macros as library cells compared at their pins
+rm -rf "$work/eq"
 mkdir -p "$work/eq"
 lib_flags=()
 for lib in "${libs[@]}"; do lib_flags+=(--lib "$lib"); done
