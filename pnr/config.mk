@@ -31,9 +31,11 @@ export CORE_MARGIN      = 2
 export PLACE_DENSITY    = 0.55
 
 # Hold is repaired to 10 ps on the estimated wires, because the extracted
-# wires of the routed design can take a fraction of a picosecond back
+# wires of the routed design can take a few picoseconds back
 export HOLD_SLACK_MARGIN = 10
 
 # The synchronized reset is timed once the placer has buffered it
 export PRE_CTS_TCL      = $(PROJECT_HOME)/pnr/time_resets.tcl
+
+# Slack by corner and routed nets for scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(PROJECT_HOME)/pnr/corner_report.tcl
