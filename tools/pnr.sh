@@ -6,7 +6,7 @@ top=$1
 config=$(realpath "$2")
 work=$(realpath -m "$3")
 flow=${FLOW_HOME:?FLOW_HOME is not set}
-router=${PNR_BIN:-/usr/local/bin/laypnr}
+router=$(command -v "${PNR_BIN:-laypnr}") || { echo "pnr: no ${PNR_BIN:-laypnr} on PATH"; exit 1; }
 cores=${NUM_CORES:-6}
 results=$work/results/asap7/$top/base
 

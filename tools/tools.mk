@@ -19,7 +19,7 @@ TOOL_VERSIONS = $(SIM_BIN) --version; $(ELAB_BIN) --version; $(PNR_BIN) -version
 
 # Layout: synthesis, then the OpenROAD flow scripts on the router.
 # $(call pnr_run,TOP,CONFIG,WORK_DIR)
-PNR_BIN := /usr/local/bin/laypnr
+PNR_BIN := laypnr
 PNR_CORES ?= 6
 pnr_run = PNR_BIN=$(PNR_BIN) NUM_CORES=$(PNR_CORES) tools/pnr.sh $(1) $(2) $(3)
 
