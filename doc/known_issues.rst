@@ -80,8 +80,28 @@ cover points of the test plan      ``make coverage`` (in CI) measured 93.8% of
                                    branch points on ``ous_1r``, with no
                                    exclusions, but the test plan's cover
                                    points are not tied to that figure.
-make pnr, equivalence of the       Not run. Only synthesis and its timing have
-routed netlist, gate-level test    been run (``make synth``).
+gate-level test of the             Not run. The synthesized netlist has not
+synthesized netlist                been through a top-level test, nor started
+                                   from X to show that every control output is
+                                   known when reset ends.
+pulses in the routed-netlist       ``make pnr`` proves each routed netlist
+proof                              equal to its RTL with the checker's control
+                                   rule off, so the proof does not look for
+                                   glitches on the clock and reset nets. With
+                                   the rule on, the checker finds no partner of
+                                   its own in the reference for the reset
+                                   synchronizer's output register and gives no
+                                   answer, also on the synchronizer and two
+                                   registers straight from synthesis.
+``make synth`` under the current   Not run again. The constraints now give the
+constraints                        reset input its delays too and leave the
+                                   recovery and removal of the synchronized
+                                   reset out before placement, so the synthesis
+                                   figures of the timing page are from the
+                                   earlier constraints. The synthesis inside
+                                   ``make pnr`` estimated -14 ps on ``ous_1r``
+                                   and -102 ps on ``ous_2r`` (see the timing
+                                   page), and both layouts meet the clock.
 formal proofs beyond the packer    Not written. The packer's size and drain
                                    properties are bounded at 14 and 16 cycles;
                                    order is proved for every depth.
@@ -97,6 +117,14 @@ ous_2r under Verilator             The ous_2r testbench passes Verilator's lint
 Weaknesses
 ----------
 
+- The 60 ps clock uncertainty of the constraints counts for hold as well
+  as setup, so the layouts of ``make pnr`` carry 32,023 (``ous_1r``) and
+  50,704 (``ous_2r``) hold buffers, about a fifth of their standard cells.
+  The hold repair during clock tree synthesis stops at the flow's buffer
+  limit, and the repair after global routing finishes the job. A smaller
+  hold uncertainty of its own, without the jitter share, would save most
+  of these cells. It has not been set, because the margin that skew and
+  extraction error need at the fast corner has not been measured.
 - The parallel-prefix adder is written out as a function in several
   modules (``ous_acq_block``, ``ous_acq_est``, ``ous_acq_cordic``,
   ``ous_tl_filter``) instead of one shared module with a width parameter.

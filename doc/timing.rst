@@ -2,10 +2,11 @@ Timing
 ======
 
 Both tops meet their 3.0 ns clock at the ASAP7 slow corner after synthesis.
-The figures on this page come from one run of
+The synthesis figures on this page come from one run of
 ``make synth TOPS="ous_1r ous_2r"`` on the full-size designs, with the
-constraints of ``syn/ous.sdc``, which leave a fifth of the cycle to the
-logic outside the ports and take 60 ps of clock uncertainty. The run
+constraints that ``syn/ous.sdc`` held before the layout flow came, which
+leave a fifth of the cycle to the logic outside the ports and take 60 ps of
+clock uncertainty. The run
 leaves its reports in ``synth/ous_1r`` and ``synth/ous_2r`` under the
 build folder. No endpoint of either top has negative slack.
 
@@ -18,8 +19,8 @@ cells                 109,134 (17,258 registers)       212,120 (28,522 registers
 cell area             17,880 um^2                      32,838 um^2
 ===================== ================================ ================================
 
-These are synthesis figures. The design has not been through place and
-route yet, so wire loads and buffering are estimates. ``ous_2r`` is a little
+These are synthesis figures, so wire loads and buffering are estimates.
+The layout figures follow under `Layout`_. ``ous_2r`` is a little
 less than twice ``ous_1r``, because it repeats the front end, the
 equalizer with its LMS, the look-ahead delay width and the interpolator
 bank, adds the joint equalizer and the second reader's demodulator, and
@@ -171,3 +172,74 @@ which is why they were rebuilt. The demodulator
 positions and the lag products of acquisition, the timing detector and
 loop filter, and the NCO recurrence have the least margin, so check them
 first after a change.
+
+Layout
+------
+
+``make pnr`` takes each top whole through layout and checks it. We
+synthesize with the RAM wrappers mapped to the platform's macros
+(``OUS_MACROS``), hand the netlist to the OpenROAD flow scripts for ASAP7
+with ``pnr/config.mk`` and ``syn/ous.sdc``, and prove the routed netlist
+equal to the RTL, with the macros compared at their pins. Timing is signed
+off after extraction of the routed wires at the slow corner (WC, SS
+libraries, 0.63 V, 100 C) and the fast corner (BC, FF libraries, 0.77 V,
+25 C). ``scripts/pnr_report.py`` reads the flow's reports into the table
+below and fails on a missing figure, an unrouted net, a router DRC
+violation or negative slack at either corner. The total is the sum of
+the negative slacks, so 0 means that no endpoint fails.
+
+============================== ================== ==================
+result                         ``ous_1r``         ``ous_2r``
+============================== ================== ==================
+nets routed                    166,663 of 166,663 316,758 of 316,758
+router DRC violations          0                  0
+setup slack, WC (worst, total) +527.1 ps, 0.0 ps  +259.0 ps, 0.0 ps
+hold slack, WC (worst, total)  +24.4 ps, 0.0 ps   +26.9 ps, 0.0 ps
+setup slack, BC (worst, total) +1495.8 ps, 0.0 ps +1380.7 ps, 0.0 ps
+hold slack, BC (worst, total)  +5.4 ps, 0.0 ps    +2.1 ps, 0.0 ps
+standard cells, taps included  152,334            282,779
+macros                         5                  5
+cell and macro area            21,536 um^2        38,853 um^2
+core area                      40,060 um^2        73,397 um^2
+utilization                    54 %               53 %
+============================== ================== ==================
+
+Both tops go through whole, so no unit is laid out on its own. The flow
+took 8 minutes for ``ous_1r`` and 17 for ``ous_2r`` on six threads, not
+counting synthesis. The standard cells
+count the tap, tie, clock tree, repair and hold cells the flow adds to the
+netlist (108,904 and 211,521 cells after synthesis), and the five macros
+are the four ``fakeram7_256x32`` of the zone table and the
+``fakeregfile_64x64`` of the output FIFO. Both routed netlists are proved
+equal to their RTL.
+
+The synthesis run inside ``make pnr`` estimated the clock missed by 14 ps
+in ``ous_1r``, from ``u_tl.u_ted.tl_sum_s3[28]`` to
+``u_tl.u_filter.tl_loop_adj[0]``, and by 102 ps in ``ous_2r``, from
+``u_acq.u_block.bk_pa_q_s5[1]`` to ``u_acq.u_block.bk_prod_s6[1][30]``.
+Its estimate takes the clock as ideal and the wires by fan-out. Both paths
+meet the clock after layout, where the worst setup slack at the slow corner
+is the one in the table.
+
+Both tops use the same 3.0 ns clock and port delays as synthesis. The
+constraints give every port a minimum and a maximum delay: a fifth of the
+cycle (600 ps) on either side of the block for the neighbour's logic, and
+50 ps as the earliest a neighbour's register can change its output. The
+reset input is a false path into its synchronizer.
+
+Until placement the synchronized reset reaches every register on one
+unbuffered net, so ``syn/ous.sdc`` times data pins only there. Once the
+placer has buffered the net, ``pnr/time_resets.tcl`` puts the recovery and
+removal checks back at the start of clock tree synthesis, and every later
+step, the sign-off included, times them.
+
+Hold is the tight side, at the fast corner. The clock tree takes about
+250 ps to reach a register there (400 ps at the slow corner), against 50 ps
+of minimum input delay, and the 60 ps clock uncertainty counts for hold as
+well as setup. So short register-to-register paths need added delay, and
+the flow adds 32,023 hold buffers to ``ous_1r`` and 50,704 to ``ous_2r``.
+The repair aims at 10 ps of hold slack on the estimated wires
+(``HOLD_SLACK_MARGIN``), because the extracted wires of the routed design
+can take some of it back. Our first ``ous_2r`` layout, with the repair
+aimed at 0 ps, missed hold at the fast corner by 0.1 ps (from
+``u_tl.tl_target_q[27]`` to ``u_tl.u_ted.tl_target_s1[27]``).
