@@ -205,7 +205,7 @@ utilization                    54 %               53 %
 ============================== ================== ==================
 
 Both tops go through whole, so no unit is laid out on its own. The flow
-took 8 minutes for ``ous_1r`` and 17 for ``ous_2r`` on six threads, not
+took 8 minutes for ``ous_1r`` and 17 to 18 for ``ous_2r`` on six threads, not
 counting synthesis. The standard cells
 count the tap, tie, clock tree, repair and hold cells the flow adds to the
 netlist (108,904 and 211,521 cells after synthesis), and the five macros
