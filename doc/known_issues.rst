@@ -84,13 +84,12 @@ other ous_1r tests on ous_2r       ``acq_hold`` and ``acq_latency`` expect the
                                    covered on ``ous_1r`` only. ``lms_hold``
                                    passes on ``ous_2r`` since its checker
                                    takes the two-reader delay.
-make pnr, equivalence of the       Not run. Only synthesis and its timing have
-routed netlist                     been run (``make synth``).
 gate-level test of a routed        ``make gate`` runs the synthesized netlist
 netlist and of ous_2r              of ous_1r only, with zero delays and no
-                                   timing checks. No routed netlist exists
-                                   yet, and the netlist of ous_2r is not
-                                   simulated.
+                                   timing checks. The routed netlists are
+                                   proved equal to the RTL by ``make pnr`` but
+                                   not simulated, and the netlist of ous_2r is
+                                   not simulated.
 bounded proofs                     The packer's size and drain tasks of
                                    ``make formal`` are bounded at 14 and 16
                                    cycles. Every other proof there holds for
@@ -101,6 +100,24 @@ checkers of the proofs on faults   ``ous_nco_coast_chk``,
                                    tests, but no planted fault has been run
                                    against them in simulation. Their proofs
                                    were run against planted faults.
+pulses in the routed-netlist       ``make pnr`` proves each routed netlist
+proof                              equal to its RTL with the checker's control
+                                   rule off, so the proof does not look for
+                                   glitches on the clock and reset nets. With
+                                   the rule on, the checker finds no partner of
+                                   its own in the reference for the reset
+                                   synchronizer's output register and gives no
+                                   answer, also on the synchronizer and two
+                                   registers straight from synthesis.
+``make synth`` under the current   Not run again. The constraints now give the
+constraints                        reset input its delays too and leave the
+                                   recovery and removal of the synchronized
+                                   reset out before placement, so the synthesis
+                                   figures of the timing page are from the
+                                   earlier constraints. The synthesis inside
+                                   ``make pnr`` estimated -14 ps on ``ous_1r``
+                                   and -102 ps on ``ous_2r`` (see the timing
+                                   page), and both layouts meet the clock.
 Murphi models of the protocol      Not written. The block's main job is not a
                                    coherence or link protocol.
 ================================== ============================================
@@ -108,6 +125,14 @@ Murphi models of the protocol      Not written. The block's main job is not a
 Weaknesses
 ----------
 
+- The 60 ps clock uncertainty of the constraints counts for hold as well
+  as setup, so the layouts of ``make pnr`` carry 32,023 (``ous_1r``) and
+  50,704 (``ous_2r``) hold buffers, about a fifth of their standard cells.
+  The hold repair during clock tree synthesis stops at the flow's buffer
+  limit, and the repair after global routing finishes the job. A smaller
+  hold uncertainty of its own, without the jitter share, would save most
+  of these cells. It has not been set, because the margin that skew and
+  extraction error need at the fast corner has not been measured.
 - Readback sectors of the top-level tests place bit 0 on an NCO instant,
   as the target harness did before it started sectors at a random phase.
   Their sync-mark counts therefore do not show how often a sector at a
