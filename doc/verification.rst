@@ -799,12 +799,22 @@ A row whose mutant compiles (warnings allowed) stays in the table, and a
 row follows its line when other edits move it. The table holds 30 rows
 over ``ous_itp``, ``ous_pck``, ``ous_tl``, ``ous_sm``, ``ous_ctl``,
 ``ous_fe``, ``ous_fse``, ``ous_acq`` and ``ous_jeq``, 19 of them in control
-logic. Each unit's rows were drawn once its own tests passed, and one
-acquisition row that did not build was replaced by a later draw. In the
-last ``make mutants`` run 24 were killed, 4 were proved equivalent and 2
-are waived as equivalent at the ports, each with its reason in the table.
+logic. Each unit's rows were drawn once its own tests passed. One
+acquisition row that did not build was replaced by a later draw, and one
+NCO row whose line left with the clamp and carry was replaced by a draw
+from the interpolator unit (row 34). Two acquisition rows whose text now
+occurs more than once in their file point at the same statement's new line.
 
-Two kinds of proof are used. ``make mutant-prove ID=n`` proves the mutated
+A top-level row names the runs of its suite that kill it
+(``make mutants-find IDS=...`` runs the whole suite on a mutant and lists
+the runs that fail), so ``make mutants`` runs each mutant against those
+runs only, in its own copy, with half the machine's cores running rows
+side by side. In the last ``make mutants`` run 23 were killed, 5 were
+proved equivalent and 2 are waived as equivalent at the ports, each with
+its reason in the table. That run took 18 minutes on the shared 8-core
+machine under a load of 15 to 40.
+
+Three kinds of proof are used. ``make mutant-prove ID=n`` proves the mutated
 module equal to the original with eqy (rows 5, 20 and 26, where a wider
 sign extension is cut back to the same width). ``make mutant-prove ID=n
 VALID=output`` proves it equal at the ports where the other outputs count
