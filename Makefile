@@ -100,9 +100,9 @@ test: test-itp test-pck test-acq test-model test-top test-top-2r targets targets
 clean:
 	rm -rf $(BUILD)
 
-# Everything CI runs, with one closing count
-CI_TARGETS := lint elab test-model test-itp test-pck test-acq formal test-top test-top-2r targets-selftest \
-	targets targets-2r targets-2r-acq coverage mutants
+# Everything CI runs, with one closing count, the longest first
+CI_TARGETS := mutants coverage formal lint test-top test-top-2r targets-selftest targets targets-2r-acq \
+	targets-2r test-itp test-acq test-pck elab test-model
 
 .PHONY: ci
 ci:
