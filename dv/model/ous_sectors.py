@@ -94,7 +94,7 @@ def preamble_lead(delay, osr_milli, draw):
 
 
 def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, draw, snr=None, speed=None, bypass=False, acq=None, lms=None,
-                  reader=None):
+                  reader=None, freq_limit=None):
     snr = SNR_DB if snr is None else snr
     speed = SPEED_PPM if speed is None else speed
     reader = dict(oc.READER_DEFAULTS, **(reader or {}))
@@ -109,6 +109,8 @@ def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, draw, snr=None,
     if lms is not None:
         # LMS_EN and the step shift in FSE_CTRL, beside the main tap index
         words[12] |= (1 << 8) | ((lms & 15) << 12)
+    if freq_limit:
+        words[26] = frequency_limit(words[0] & 0xFFFFFF, freq_limit)
     sector = {
         "id": sid,
         "seed": seed,
@@ -138,6 +140,14 @@ def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, draw, snr=None,
     return sector, words, info
 
 
+def frequency_limit(step, ppm):
+    """FREQ_LIM word: a limit of ppm of the zone step, enabled."""
+    limit = int(round(step * ppm * 1e-6))
+    if not 0 < limit <= 0xFFFF:
+        raise ValueError("a frequency limit of %d ppm of step %d does not fit the 16-bit field" % (ppm, step))
+    return limit | (1 << 16)
+
+
 def _record(arguments):
     return sector_record(*arguments)
 
@@ -157,7 +167,7 @@ def reader_draw(rng, readers):
     }
 
 
-def target_set(count, seed, reduced, jobs=1, bypass=False, snr=None, acq=None, lms=None, readers=1):
+def target_set(count, seed, reduced, jobs=1, bypass=False, snr=None, acq=None, lms=None, readers=1, freq_limit=None):
     """Random sectors; the reduced set cycles the three OSR corners.
 
     The reader draws come from a generator of their own, so a two-reader set
@@ -178,7 +188,8 @@ def target_set(count, seed, reduced, jobs=1, bypass=False, snr=None, acq=None, l
         draw = int(rng.integers(32, 64))
         step_ratio = (1.0 + residual) / (1.0 + freq * 1e-6) if bypass else 1.0
         reader = reader_draw(reader_rng, readers)
-        calls.append((sid, seed * 100000 + sid, osr, pw50, freq, clock, step_ratio, draw, snr, None, bypass, acq, lms, reader))
+        calls.append((sid, seed * 100000 + sid, osr, pw50, freq, clock, step_ratio, draw, snr, None, bypass, acq, lms, reader,
+                      freq_limit))
     if jobs > 1:
         with ProcessPoolExecutor(jobs) as pool:
             return list(pool.map(_record, calls, chunksize=16))
@@ -241,6 +252,7 @@ def main():
     parser.add_argument("--acq", default="", help="settle,window,lag in place of the harness values")
     parser.add_argument("--lms", type=int, help="enable LMS in every zone with this step shift")
     parser.add_argument("--readers", type=int, choices=(1, 2), default=1)
+    parser.add_argument("--freq-limit", type=int, help="enable FREQ_LIM in every zone at this many ppm of the zone step")
     args = parser.parse_args()
     bypass = bool(args.bypass)
     acq = tuple(int(v) for v in args.acq.split(",")) if args.acq else None
@@ -253,7 +265,7 @@ def main():
         records = snr_set(args.count, args.seed, bypass, args.jobs)
     else:
         records = target_set(args.count, args.seed, args.kind == "reduced", args.jobs, bypass, acq=acq,
-                             lms=args.lms, readers=args.readers)
+                             lms=args.lms, readers=args.readers, freq_limit=args.freq_limit)
     if args.only is not None:
         records = [r for r in records if r[0]["id"] == args.only]
         if not records:

@@ -136,6 +136,9 @@ def analyze(path, designs, source, compare=False, fit=True):
             result["python_rms"] = float(np.sqrt(np.mean(errors**2))) if len(errors) else float("nan")
             result["python_snr"] = check.output_snr()
 
+    if registers is not None and sector["fields"].get("freq_limit_on", 0):
+        result["freq_limit_hit"] = (registers["STATUS"] >> 10) & 1
+
     if sector.get("readers", 1) > 1:
         # The first reader alone, as ous_1r would read it: the float model and
         # the bit-true one-reader datapath on the same dump
@@ -311,6 +314,10 @@ def summarize(results, source):
             rows.append(("gain of two readers over one, %s" % label, "reported",
                          "mean %.2f dB, least %.2f dB (first reader alone through the one-reader datapath)" % (gain.mean(), gain.min()),
                          "%d sectors" % len(measured)))
+    limited = [r for r in results if "freq_limit_hit" in r]
+    if limited:
+        hits = sum(r["freq_limit_hit"] for r in limited)
+        rows.append(("frequency limit", "reported", "STATUS.FREQ_LIM set in %d sectors" % hits, "%d sectors" % len(limited)))
     if source == "dut":
         index = figure("sync_index_error")
         missing = sum(1 for r in results if not r.get("sync_found", 0))

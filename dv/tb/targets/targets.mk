@@ -23,6 +23,9 @@ TGT_CHANNEL := dv/tb/targets/chan.f
 TGT_LMS ?=
 TGT_LMS_SHIFT ?= 3
 
+# Frequency limit of every zone in ppm of its step, empty for the limit off
+TGT_FLIM ?=
+
 # ous_2r: the same seeded sectors with a second reader. The reduced set is
 # smaller than ous_1r's to keep CI short. These sets run in acquisition
 # bypass unless TGT2_BYPASS is 0, and TGT2_LMS sets a step shift to turn LMS
@@ -49,7 +52,7 @@ endef
 
 targets:
 	@rm -rf $(TGT_DIR)/reduced && mkdir -p $(TGT_DIR)/reduced/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" $(if $(TGT_FLIM),--freq-limit $(TGT_FLIM)) \
 	  $(if $(TGT_LMS),--lms $(TGT_LMS)) \
 	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/reduced/sectors.txt --designs $(TGT_DIR)/reduced/designs.json
 	$(call tgt_bench,$(TGT_DIR)/reduced)
@@ -66,7 +69,7 @@ targets-lms:
 # only, because it takes more than half of the report's time
 targets-full:
 	@rm -rf $(TGT_DIR)/full && mkdir -p $(TGT_DIR)/full/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(TGT_FULL_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(TGT_FULL_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" $(if $(TGT_FLIM),--freq-limit $(TGT_FLIM)) \
 	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/full/sectors.txt --designs $(TGT_DIR)/full/designs.json
 	$(call tgt_bench,$(TGT_DIR)/full)
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/full/dump \
@@ -110,7 +113,7 @@ targets-2r-model:
 # The reduced set through the bit-true Python datapath instead of the RTL
 targets-model:
 	@rm -rf $(TGT_MODEL_DIR)/targets && mkdir -p $(TGT_MODEL_DIR)/targets/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" $(if $(TGT_FLIM),--freq-limit $(TGT_FLIM)) \
 	  --list $(TGT_MODEL_DIR)/targets/sectors.txt --designs $(TGT_MODEL_DIR)/targets/designs.json
 	@$(call sim_run,$(TGT_CHANNEL),ous_chan_dump,$(TGT_SEED),+sectors=$(TGT_MODEL_DIR)/targets/sectors.txt +out=$(TGT_MODEL_DIR)/targets/dump) \
 	  > $(TGT_MODEL_DIR)/targets/sim.log 2>&1 || { tail -20 $(TGT_MODEL_DIR)/targets/sim.log; exit 1; }
@@ -188,7 +191,7 @@ TGT_SET_COUNT = $(if $(filter full,$(TGT_SET)),$(TGT_FULL_SECTORS),$(TGT_SECTORS
 targets-replay:
 	@rm -rf $(TGT_DIR)/replay && mkdir -p $(TGT_DIR)/replay/dump
 	@$(TGT_PYTHON) dv/model/ous_sectors.py $(if $(filter full,$(TGT_SET)),targets,reduced) \
-	  --count $(TGT_SET_COUNT) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" --jobs $(TGT_JOBS) --only $(TGT_ID) \
+	  --count $(TGT_SET_COUNT) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" $(if $(TGT_FLIM),--freq-limit $(TGT_FLIM)) --jobs $(TGT_JOBS) --only $(TGT_ID) \
 	  --list $(TGT_DIR)/replay/sectors.txt --designs $(TGT_DIR)/replay/designs.json
 	$(call tgt_bench,$(TGT_DIR)/replay)
 	@$(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/replay/dump --designs $(TGT_DIR)/replay/designs.json \
