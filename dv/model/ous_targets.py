@@ -354,8 +354,18 @@ def main():
         print("error: no sector dumps in %s" % args.dumps)
         return 1
 
+    # Per-sector results go to a side file as they come, so a run cut short
+    # still shows how far it got
+    partial = open(args.summary + ".partial", "w") if args.summary else None
+    outcomes = []
     with ProcessPoolExecutor(max(1, args.jobs)) as pool:
-        outcomes = list(pool.map(_job, [(p, designs, args.source, args.compare, not args.no_fit) for p in paths]))
+        for outcome in pool.map(_job, [(p, designs, args.source, args.compare, not args.no_fit) for p in paths]):
+            outcomes.append(outcome)
+            if partial:
+                partial.write(json.dumps(outcome[0] if outcome[0] else {"error": outcome[1]}, default=float) + "\n")
+                partial.flush()
+    if partial:
+        partial.close()
     failures = [error for _, error in outcomes if error]
     results = [result for result, _ in outcomes if result]
     if failures:
