@@ -65,8 +65,9 @@ targets:
 targets-lms:
 	@$(MAKE) --no-print-directory targets BUILD=$(BUILD)/lms TGT_LMS=$(TGT_LMS_SHIFT)
 
-# The group-fit cross-check of the timing error runs on the reduced set
-# only, because it takes more than half of the report's time
+# The group-fit cross-check of the timing error runs on the reduced sets
+# only, because it takes more than half of the report's time. The same
+# holds for targets-2r-full.
 targets-full:
 	@rm -rf $(TGT_DIR)/full && mkdir -p $(TGT_DIR)/full/dump
 	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(TGT_FULL_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" $(if $(TGT_FLIM),--freq-limit $(TGT_FLIM)) \
@@ -96,7 +97,7 @@ targets-2r-full:
 	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/full_2r/sectors.txt --designs $(TGT_DIR)/full_2r/designs.json
 	$(call tgt_bench,$(TGT_DIR)/full_2r,$(TGT_BENCH_2R))
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/full_2r/dump \
-	  --designs $(TGT_DIR)/full_2r/designs.json --expect $(TGT2_FULL_SECTORS) --jobs $(TGT_JOBS) --compare \
+	  --designs $(TGT_DIR)/full_2r/designs.json --expect $(TGT2_FULL_SECTORS) --jobs $(TGT_JOBS) --compare --no-fit \
 	  --summary $(TGT_DIR)/full_2r/summary.json | tee $(TGT_DIR)/full_2r/report.txt
 
 # The reduced two-reader set through the bit-true Python datapath
