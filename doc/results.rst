@@ -2,12 +2,21 @@ Measured results
 ================
 
 We measure the timing front end the way the requirements state its targets:
-seeded sectors of Lorentzian readback go through ``ous_1r`` with acquisition
-in front (or ``ous_2r`` in acquisition bypass, see Two readers), the bench
-dumps the ADC beats, the stream, the registers and the instant of every
-baud, and a floating-point model replays the same ADC samples with ideal
-processing. Every figure below names the make target that produced it. A
-figure that was not measured says so and why.
+seeded sectors of Lorentzian readback go through ``ous_1r`` or ``ous_2r``
+with acquisition in front, the bench dumps the ADC beats, the stream, the
+registers and the instant of every baud, and a floating-point model replays
+the same ADC samples with ideal processing. Every figure below names the
+make target that produced it. A figure that was not measured says so and
+why.
+
+The NCO was changed late in the design. It now places every adjustment,
+the hand-off jump included, within the beat it reaches or the next one,
+where the earlier NCO held back in a carry any adjustment that would have
+put an instant before the start of its beat (datapath specification, NCO
+and interpolators). The target tables, the frequency limit and the slip
+table by distance from 8/n were measured on the current NCO, and each
+says so. Every other figure on this page was measured on the earlier NCO
+and has not been run again, as its section says.
 
 Channel
 -------
@@ -89,6 +98,9 @@ The harness (``dv/model/ous_sectors.py``) programs one zone per sector.
   for example, the gear 2 shifts (kp, ki) are (9, 7) at OSR 1.25 and 3.33
   and (8, 7) at OSR 2.00.
 - Sync mark. Tolerance 6, window from baud 272 for 96 bauds.
+- Frequency limit. Off (zone word FREQ_LIM is 0). ``TGT_FLIM`` enables it
+  in every zone at the given ppm of the zone step (``make targets-full
+  TGT_FLIM=4000``), see Frequency limit.
 
 Acquisition bypass stays a harness option (``TGT_BYPASS=1`` on any target
 below). The zones then close the loop at baud 16 with no jump, and the
@@ -155,13 +167,11 @@ in every sector whose hand-off (the first baud of the new epoch) came by
 then. The phase error is the instant of baud 120 minus the nearest true
 baud instant, in T, because the preamble fixes the phase only modulo one
 baud. The frequency error is the NCO step at baud 120 against the
-channel's local bit period there, in ppm. We read both at baud 120 rather
-than at the hand-off because a jump that would put an instant before the
-start of its beat is held in the NCO's carry and lands on a later beat,
-usually within a few bauds, while the loop's first result arrives only
-nine beats after the hand-off. At baud 120 the NCO therefore still runs
-on acquisition's step and jump alone. A sector
-with ACQ_FAIL set, or without a hand-off by baud 120, misses both targets.
+channel's local bit period there, in ppm. The NCO places the jump on the
+hand-off beat or the beat after it, and the loop's first result arrives
+only nine beats after the hand-off, so at baud 120 the NCO still runs on
+acquisition's step and jump alone. A sector with ACQ_FAIL set, or without
+a hand-off by baud 120, misses both targets.
 
 The sync index is exact when SYNC_INDEX equals the last bit of the mark
 plus the baud-to-bit offset of the first data window. The sync phase error
@@ -237,42 +247,37 @@ The reduced set (``make targets``, 48 sectors, 16 at each of OSR 1.25,
 2.00 and 3.33) runs in CI. The full set (``make targets-full``, 2,000
 sectors with the OSR drawn from 1.25 to 3.33) runs outside it. Both print
 every miss with its sector and seed, and the counts below are taken from
-those lists. Every zone runs acquisition, and every sector starts at a
-random phase.
+those lists. Every zone runs acquisition with LMS and the frequency limit
+off, and every sector starts at a random phase. Both columns were measured
+on the current NCO, with REF as the harness now programs it.
 
 ============================ ====================== ========================= =========================
 target                       requirement            reduced set, 48 sectors   full set, 2,000 sectors
 ============================ ====================== ========================= =========================
-acquisition phase error      at most 4 % of T at    met in 26, median 0.035   met in 1,115, median
-                             baud 120 in 99 % of    T, 99th percentile 0.29 T 0.035 T, 99th percentile
-                             sectors                                          0.22 T
+acquisition phase error      at most 4 % of T at    met in 31, median 0.024   met in 1,134, median
+                             baud 120 in 99 % of    T, 99th percentile 0.10 T 0.034 T, 99th percentile
+                             sectors                                          0.14 T
 acquisition frequency error  at most 100 ppm at     met in 10, median 388     met in 230, median 493
                              baud 120 in 99 % of    ppm, 99th percentile      ppm, 99th percentile
                              sectors                1,584 ppm                 1,947 ppm
-tracking RMS timing error    at most 0.03 T         met in 0, median 0.068 T, met in 2, median 0.073 T,
+tracking RMS timing error    at most 0.03 T         met in 0, median 0.063 T, met in 2, median 0.072 T,
                                                     without a slip median     without a slip median
-                                                    0.060 T, worst 0.134 T    0.061 T, worst 0.279 T
-cycle slips                  none                   50 in 11 sectors          2,183 in 547 sectors
-output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 5 of 16, worst     met in 212 of 432, worst
+                                                    0.059 T, worst 0.134 T    0.061 T, worst 0.261 T
+cycle slips                  none                   56 in 12 sectors          2,159 in 537 sectors
+output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 6 of 16, worst     met in 215 of 432, worst
                              model                  loss 8.57 dB              loss 11.20 dB
-output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 10 of 16, worst    met in 556 of 888, worst
-                             model                  loss 1.59 dB              loss 9.79 dB
-output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 13 of 16, worst    met in 486 of 680, worst
-                             model                  loss 3.45 dB              loss 11.39 dB
-sync index                   exact                  exact in 44, no mark in   exact in 1,789, no mark
-                                                    2, off in 2               in 128, off in 83
-sync fractional phase        within 1/32 T of the   met in 17                 met in 612, median 0.051
-                             model                                            T
+output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 9 of 16, worst     met in 558 of 888, worst
+                             model                  loss 2.63 dB              loss 9.79 dB
+output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 13 of 16, worst    met in 487 of 680, worst
+                             model                  loss 3.45 dB              loss 11.40 dB
+sync index                   exact                  exact in 44, no mark in   exact in 1,791, no mark
+                                                    2, off in 2               in 129, off in 80
+sync fractional phase        within 1/32 T of the   met in 18, median 0.042   met in 615, median 0.051
+                             model                  T                         T
 ============================ ====================== ========================= =========================
 
 Every sector handed off between baud 112 and baud 119, and none failed
-acquisition. These runs programmed REF from the target, before the
-change described under Acquisition on clean preambles. The full set has
-not been run again since. The reduced set has (``make targets``): the
-phase target is met in 28 of its 48 sectors against 26, with a median of
-0.033 T against 0.035 T and the jumps aimed at a median of 0.022 T, the
-frequency figures are unchanged, and the block still matches the Python
-copy in all 48 sectors. The model's output SNR is about 8 dB in every OSR band, and
+acquisition. The model's output SNR is about 8 dB in every OSR band, and
 the sectors cover clock offsets up to 500 ppm.
 
 Both sets are bit-exact: the Python copy of the datapath and acquisition
@@ -284,33 +289,36 @@ the RTL.
 Acquisition. The frequency error is close to its Cramer-Rao bound. Over
 the full set its median of 493 ppm stands for a standard deviation of
 about 730 ppm, against bounds of 583 to 787 ppm across PW50, and it grows
-with PW50 as the bound does (medians of 426, 483 and 546 ppm in the
+with PW50 as the bound does (medians of 427, 487 and 546 ppm in the
 thirds of the PW50 range). The phase error at baud 120 has a median of
-0.035 T, again near the bound. Where the jump was aimed (the instant the
+0.034 T, again near the bound. Where the jump was aimed (the instant the
 first baud after the hand-off would have had with the whole jump), the
-median is 0.032 T and the 99th percentile 0.13 T. In 56 sectors of the
-full set the NCO at baud 120 is more than 0.02 T from that aim, because a
-jump that would put an instant before the start of its beat stays in the
-NCO's carry until the phase of later beats leaves room for it. With a
-step close to 8/n samples for a whole n the phase hardly moves from beat
-to beat, and the carry can wait for hundreds of bauds (see the known
-issues). Only 211 sectors meet both acquisition targets.
+median is 0.032 T and the 99th percentile 0.13 T. The NCO now places the
+jump within the hand-off beat or the next, and only 1 sector of the full
+set is more than 0.02 T from the aim at baud 120. On the earlier NCO, which
+held such a jump in its carry until the phase of later beats left room
+for it, 56 sectors were, and the 99th percentile of the phase error at
+baud 120 was 0.22 T against 0.14 T now. The counts that meet each target
+hardly moved (1,115 and 230 sectors then), because the median sector is
+limited by the noise, not by the NCO. Only 217 sectors meet both
+acquisition targets.
 
-Tracking. The RMS timing error from the instants has a median of 0.073 T,
-and 0.061 T over the 1,453 sectors without a slip, whose static offset has
-a median of 0.008 T. Only 2 sectors reach 0.03 T, at 0.0291 T and
-0.0296 T. The worst figures of slipping sectors (up to hundreds of T) only
-say that their bauds no longer pair with the written bits. The group-fit
-cross-check on the reduced set agrees with the instants within a few
-thousandths of T in the median. Slips come with the decisions: the
-model's own output SNR is about 8 dB, and at 22 dB input SNR the slips
-all but vanish and the median RMS error reaches 0.028 T (see the input-SNR
-sweep below).
+Tracking. The RMS timing error from the instants has a median of 0.072 T,
+and 0.061 T over the 1,463 sectors without a slip, whose static offset has
+a median magnitude of 0.011 T. Only 2 sectors reach 0.03 T, at 0.0288 T
+and 0.0296 T. The worst figures of slipping sectors (up to hundreds of T)
+only say that their bauds no longer pair with the written bits. The
+group-fit cross-check on the reduced set agrees with the instants within
+a few thousandths of T in the median. Slips come with the decisions (see
+Cycle slips): the model's own output SNR is about 8 dB, and at 22 dB input
+SNR no sector of 48 slips and the median RMS error is 0.028 T (see the
+input-SNR sweep below).
 
 Output SNR. A sector without a slip loses a median of 0.25 dB against the
-model, and about 0.2 dB of that at OSR 1.25 is the interpolator's own
-error (see the word-length study). The misses come from the sectors that
-slip or track with a large error.
+model (0.40, 0.25 and 0.19 dB in the three OSR bands), and about 0.2 dB
+of that at OSR 1.25 is the interpolator's own error (see the word-length
+study). Every sector within 0.5 dB is one without a slip, and the misses
+come from the sectors that slip or track with a large error.
 
 Sync. A mark that is not found, or found at the wrong index, follows a
 slip or a large timing error ahead of the mark. The sync phase error is
@@ -319,14 +327,56 @@ reason as the tracking RMS error.
 
 For comparison, the first attempt used a 96-baud window after 8 bauds of
 settle at a lag of 3 blocks (``make targets TGT_ACQ=8,96,3``, the reduced
-set). It met the phase target in 25 and the frequency target in 3 of the
-48 sectors, with medians of 0.040 T and 605 ppm, and 17 sectors slipped.
+set, on the earlier NCO and REF). It met the phase target in 25 and the
+frequency target in 3 of the 48 sectors, with medians of 0.040 T and 605
+ppm, and 17 sectors slipped.
+
+Frequency limit
+---------------
+
+With FREQ_LIM enabled the loop keeps the NCO step within the limit ``L``
+of the step at the start of tracking, which after a hand-off is
+acquisition's estimate. The harness leaves it off. ``TGT_FLIM`` enables it
+in every zone at a limit given in ppm of the zone step. The step has to
+move from acquisition's estimate by the estimate's error (a 99th
+percentile of 1,947 ppm on the full set) and the speed modulation (500
+ppm), so we took 4,000 ppm, 0.4 % of the zone step, as the limit with
+margin, and 2,000 ppm as a tight second point. Both ran on the first 500
+sectors of the full set (``make targets-full TGT_FULL_SECTORS=500
+TGT_FLIM=4000`` and ``TGT_FLIM=2000``), whose draws equal sectors 0 to 499
+of ``make targets-full`` apart from zone word 26. The column without the
+limit is those 500 sectors of the ``make targets-full`` run above. All
+three runs are on the current NCO, and the block matched the Python copy
+bit for bit in every sector of both limited runs.
+
+======================== ========= ============ ========= ============ ============ ===========
+limit, 500 sectors       FREQ_LIM  sectors with slips     median RMS   SNR within   sync index
+                         set in    slip                   error, no    0.5 dB       exact
+                                                          slip
+======================== ========= ============ ========= ============ ============ ===========
+off                      none      129          427       0.061 T      323          453
+4,000 ppm of the step    1         129          426       0.061 T      323          453
+2,000 ppm of the step    85        125          413       0.061 T      324          449
+======================== ========= ============ ========= ============ ============ ===========
+
+No sector meets the RMS target in any of the three runs, and the
+acquisition figures are the same in all three, because the limit acts
+only from the start of tracking. At 4,000 ppm the limit was reached in one
+sector, which slipped 10 times instead of 11. At 2,000 ppm it was reached
+in 85 sectors, and 16 of them slipped less and 3 more. Five sectors no
+longer slip and one starts to, after acquisition left it 2,179 ppm off,
+more than the limit allows the loop to correct. The limit therefore stops
+a few runaways after a slip but does not prevent the slips, which follow
+decision errors (see Cycle slips). To leave every sector room to pull in,
+the limit must exceed acquisition's largest error, and at that width it is
+rarely reached, so the harness keeps it off.
 
 Acquisition on clean preambles
 ------------------------------
 
-On a noiseless, jitter-free preamble acquisition should put the jump on
-the true instant and load the true step. It comes close but not exactly,
+This section was measured on the earlier NCO. On a noiseless, jitter-free
+preamble acquisition should put the jump on the true instant and load the
+true step. It comes close but not exactly,
 and ``make study-bias`` traces why on nine clean sectors, at OSR 1.25,
 2.00 and 3.33 and PW50/T 1.6, 2.0 and 2.6, with no offsets and no speed
 modulation. It runs the bit-true Python copy of acquisition, then makes
@@ -435,18 +485,17 @@ by at most 0.0006 T and 9 ppm over 128 draws. The systematic error left in
 a noisy sector is therefore the block edges (up to 0.0032 T and 57 ppm at
 OSR 3.33), the arithmetic and the equalizer's rounding (at most 0.0017 T
 and 11 ppm, measured on clean sectors only), all well below the
-Cramer-Rao bounds above. The full-set target figures on this page were
-measured with REF from the target. The reduced set was run again with the
-new REF (see Targets).
+Cramer-Rao bounds above. The target figures on this page were measured
+with this REF.
 
 LMS
 ---
 
 Sign-sign LMS adapts the 15 taps beside the main one from gear 1 on, one
-update per NCO beat. We ran the reduced set again with LMS on in every zone
-(``make targets-lms``, whose ``TGT_LMS_SHIFT`` sets the step shift and is 3
-unless given), against the same floating-point model, which keeps the
-zone's taps. In both LMS runs the Python copy of the datapath, with its own
+update per NCO beat. On the earlier NCO we ran the reduced set again with
+LMS on in every zone (``make targets-lms``, whose ``TGT_LMS_SHIFT`` sets
+the step shift and is 3 unless given), against the same floating-point
+model, which keeps the zone's taps. In both LMS runs the Python copy of the datapath, with its own
 LMS, matched the block bit for bit in all 48 sectors.
 
 ============================ ===================== ===================== =====================
@@ -496,7 +545,8 @@ and acquisition on every dump with each candidate program. Only the loop
 words change between candidates. The RMS timing error is taken from the
 Python run's baud instants, as in the targets, and slips and SNR loss are
 measured as in the targets. Programs are ranked by the number of sectors
-with a slip and then by the median RMS error.
+with a slip and then by the median RMS error. Every sweep of this section
+was run on the earlier NCO.
 
 A gain per beat is the fraction of a phase error removed per NCO beat,
 and a gain per baud is scaled by the bauds in a beat at the sector's OSR.
@@ -675,56 +725,57 @@ Clock offset and input SNR
 The clock-offset study runs ``ous_1r`` with the zone step at the nominal
 OSR, no written frequency offset and no speed modulation, so acquisition
 and the loop take up the ADC clock offset alone (``make study-ppm``, four
-sectors per point, other conditions as above). The same dumps also go
-through the Python copy of the datapath, and every figure of its table
-equals the block's. The RMS error is the mean of the sectors' RMS timing
-errors from the instants, so a sector with slips raises it far above the
-others.
+sectors per point, other conditions as above, on the current NCO). The
+same dumps also go through the Python copy of the datapath, and every
+figure of its table equals the block's. The RMS error is the mean of the
+sectors' RMS timing errors from the instants, so a sector with slips
+raises it far above the others.
 
 ===== ===== =========== =========== ============== ===== ===========
 OSR   ppm   model SNR   block SNR   worst loss     slips mean RMS
                         (mean)      (one sector)         error
 ===== ===== =========== =========== ============== ===== ===========
 1.25  0     7.90 dB     7.16 dB     1.53 dB        0     0.099 T
-1.25  100   8.14 dB     7.07 dB     2.72 dB        3     0.124 T
-1.25  200   7.58 dB     6.16 dB     4.08 dB        10    0.248 T
-1.25  300   8.22 dB     7.68 dB     0.67 dB        0     0.074 T
-1.25  400   7.38 dB     5.70 dB     2.49 dB        7     0.207 T
-1.25  500   8.76 dB     8.11 dB     0.76 dB        0     0.070 T
-2.00  0     7.97 dB     6.93 dB     3.67 dB        13    0.135 T
+1.25  100   8.14 dB     7.07 dB     2.71 dB        3     0.123 T
+1.25  200   7.58 dB     6.24 dB     3.79 dB        10    0.245 T
+1.25  300   8.22 dB     7.37 dB     1.89 dB        2     0.101 T
+1.25  400   7.38 dB     5.26 dB     3.68 dB        9     0.467 T
+1.25  500   8.76 dB     8.11 dB     0.75 dB        0     0.070 T
+2.00  0     7.97 dB     6.80 dB     4.18 dB        13    0.150 T
 2.00  100   8.19 dB     7.98 dB     0.27 dB        0     0.054 T
-2.00  200   8.03 dB     7.82 dB     0.37 dB        0     0.054 T
-2.00  300   7.59 dB     6.84 dB     1.68 dB        2     0.116 T
-2.00  400   7.79 dB     6.84 dB     1.97 dB        3     0.137 T
-2.00  500   7.64 dB     6.93 dB     2.04 dB        2     0.111 T
+2.00  200   8.03 dB     7.84 dB     0.25 dB        0     0.051 T
+2.00  300   7.59 dB     7.22 dB     0.75 dB        0     0.082 T
+2.00  400   7.79 dB     7.17 dB     1.97 dB        3     0.098 T
+2.00  500   7.64 dB     7.04 dB     1.75 dB        3     0.104 T
 3.33  0     8.30 dB     8.17 dB     0.27 dB        0     0.049 T
-3.33  100   7.76 dB     7.55 dB     0.35 dB        0     0.065 T
+3.33  100   7.76 dB     6.99 dB     2.58 dB        6     0.115 T
 3.33  200   8.00 dB     7.27 dB     2.44 dB        1     0.105 T
-3.33  300   7.40 dB     6.32 dB     2.88 dB        8     0.153 T
+3.33  300   7.40 dB     6.51 dB     2.14 dB        4     0.138 T
 3.33  400   7.61 dB     6.95 dB     2.21 dB        3     0.111 T
-3.33  500   7.15 dB     5.57 dB     3.00 dB        14    0.215 T
+3.33  500   7.15 dB     5.17 dB     3.32 dB        23    0.250 T
 ===== ===== =========== =========== ============== ===== ===========
 
 Slips occur at every OSR and show no trend with the offset, because the
 frequency error that acquisition leaves (a median of several hundred ppm,
 see the targets) is larger than the offsets swept here. In the points
-without a slip the worst loss is 0.27 to 1.53 dB and the mean RMS timing
+without a slip the worst loss is 0.25 to 1.53 dB and the mean RMS timing
 error 0.049 to 0.099 T. With four sectors a point these trends are rough.
 
 The same target also sweeps the input SNR (``make study-ppm``, 48 sectors
 at each of 16, 19 and 22 dB, drawn like the reduced set with a seed per
-point). Every sector handed off by baud 120 without a failure. Phase and
-frequency are the acquisition errors at baud 120, and the aimed phase is
-where the jump was aimed (see the targets). The bounds are those of the
-112-baud window at PW50/T 2.0 (``make study-bounds``).
+point, so the 16 dB point is the reduced set of ``make targets``). Every
+sector handed off by baud 120 without a failure. Phase and frequency are
+the acquisition errors at baud 120, and the aimed phase is where the jump
+was aimed (see the targets). The bounds are those of the 112-baud window
+at PW50/T 2.0 (``make study-bounds``).
 
 ======== ============ ============ ========== ============ ============ ========== ===========
 input    phase error  phase error  aimed      frequency    frequency    tracking   slips
 SNR      median       99th pct.    median     median       99th pct.    RMS median (sectors)
 ======== ============ ============ ========== ============ ============ ========== ===========
-16 dB    0.035 T      0.29 T       0.027 T    388 ppm      1,584 ppm    0.068 T    50 (11)
-19 dB    0.038 T      0.36 T       0.029 T    438 ppm      1,576 ppm    0.040 T    14 (2)
-22 dB    0.021 T      0.27 T       0.018 T    285 ppm      890 ppm      0.028 T    1 (1)
+16 dB    0.024 T      0.10 T       0.023 T    388 ppm      1,584 ppm    0.063 T    56 (12)
+19 dB    0.030 T      0.094 T      0.030 T    438 ppm      1,576 ppm    0.038 T    11 (2)
+22 dB    0.018 T      0.061 T      0.019 T    285 ppm      890 ppm      0.028 T    0 (0)
 ======== ============ ============ ========== ============ ============ ========== ===========
 
 =========== ============ ============ ============
@@ -737,15 +788,20 @@ input SNR   bound, phase bound, phase bound,
 =========== ============ ============ ============
 
 For a Gaussian error the median of its magnitude is 0.67 standard
-deviations, so the medians above stand for about 580, 650 and 420 ppm,
-against bounds of 640, 450 and 320 ppm. With 48 sectors a point the median
-is itself uncertain by some 15 %, and the estimator sits near its bound at
-16 dB and within 1.5 times it at 19 and 22 dB. No point comes near the 100
-ppm target. The tracking RMS error falls with the SNR and reaches the
-0.03 T target in the median at 22 dB, and the slips nearly vanish there,
-which shows that the tracking misses at 16 dB come from the decisions, not
-from the loop's structure. The output SNR loss has a median of 0.44, 0.22
-and 0.21 dB at the three points.
+deviations, so the frequency medians above stand for about 580, 650 and
+420 ppm, against bounds of 640, 450 and 320 ppm. With 48 sectors a point
+the median is itself uncertain by some 15 %, and the estimator sits near
+its bound at 16 dB and within 1.5 times it at 19 and 22 dB. No point comes
+near the 100 ppm target. The frequency figures equal those measured on
+the earlier NCO, because the step at baud 120 is acquisition's estimate
+either way.
+The 99th percentile of the phase error fell from 0.27 to 0.36 T on the
+earlier NCO to 0.06 to 0.10 T, because no jump now waits in a carry. The
+tracking RMS error falls with the SNR and reaches the 0.03 T target in the
+median at 22 dB, where no sector slips, which shows that the tracking
+misses at 16 dB come from the decisions, not from the loop's structure.
+The output SNR loss has a median of 0.41, 0.23 and 0.19 dB at the three
+points.
 
 Word lengths
 ------------
@@ -757,7 +813,8 @@ above. Each figure is the output SNR of the floating-point model minus that
 of the fixed-point path, in dB, averaged over the six sectors. The
 datapath widths are swept with the samples taken at the true instants, so
 the timing loop plays no part. An asterisk marks the width of the datapath
-specification.
+specification. Both tables of this section were measured on the earlier
+NCO.
 
 =================================== ===== ========= ========= =========
 width                               bits  OSR 1.25  OSR 2.00  OSR 3.33
