@@ -618,48 +618,74 @@ as in the targets. The target prints every slipping sector with the baud
 of its first slip (the first data baud whose instant lies nearest to
 another bit than that of the first data baud did), the gear then in use, the acquisition errors at baud 120, the distance of its samples per
 bit from the nearest 8/n and its PW50, and then the groups below. The
-whole set, with REF as the harness now programs it, gives:
+whole set on the current NCO (``make study-slips SLIP_SECTORS=2000``)
+gives:
 
 =============================== ======= =========== ====== =========== =========== ====== ===========
 group                           sectors slipping    slips  median RMS  slipping    slips  median RMS
                                         (slicer)           no slip     (aided)            (aided)
 =============================== ======= =========== ====== =========== =========== ====== ===========
-all sectors                     2,000   525         2,236  0.061 T     0           0      0.044 T
-distance 0 to 0.005 sample      42      12          52     0.058 T     0           0      0.044 T
-distance 0.005 to 0.02          114     29          132    0.065 T     0           0      0.047 T
-distance 0.02 to 0.05           218     64          271    0.063 T     0           0      0.047 T
-distance 0.05 to 0.1            376     106         464    0.063 T     0           0      0.048 T
-distance 0.1 to 0.2             542     140         581    0.063 T     0           0      0.046 T
-distance 0.2 and more           708     174         736    0.056 T     0           0      0.039 T
-acquisition below 300 ppm       626     124         381    0.058 T     0           0      0.042 T
-acquisition 300 to 1,000 ppm    1,029   219         834    0.061 T     0           0      0.044 T
-acquisition 1,000 ppm and more  345     182         1,021  0.068 T     0           0      0.047 T
-PW50/T 1.60 to 1.94             635     22          124    0.050 T     0           0      0.039 T
-PW50/T 1.94 to 2.27             648     115         385    0.065 T     0           0      0.042 T
-PW50/T 2.27 to 2.61             717     388         1,727  0.092 T     0           0      0.049 T
+all sectors                     2,000   529         2,235  0.061 T     0           0      0.043 T
+distance 0 to 0.005 sample      42      12          51     0.057 T     0           0      0.043 T
+distance 0.005 to 0.02          114     28          128    0.065 T     0           0      0.047 T
+distance 0.02 to 0.05           218     66          275    0.063 T     0           0      0.047 T
+distance 0.05 to 0.1            376     107         461    0.063 T     0           0      0.048 T
+distance 0.1 to 0.2             542     141         584    0.063 T     0           0      0.046 T
+distance 0.2 and more           708     175         736    0.056 T     0           0      0.039 T
+acquisition below 300 ppm       626     123         383    0.058 T     0           0      0.042 T
+acquisition 300 to 1,000 ppm    1,029   222         834    0.061 T     0           0      0.044 T
+acquisition 1,000 ppm and more  345     184         1,018  0.068 T     0           0      0.047 T
+PW50/T 1.60 to 1.94             635     22          116    0.050 T     0           0      0.039 T
+PW50/T 1.94 to 2.27             648     117         401    0.065 T     0           0      0.042 T
+PW50/T 2.27 to 2.61             717     390         1,718  0.091 T     0           0      0.049 T
 =============================== ======= =========== ====== =========== =========== ====== ===========
 
 The distance is that of the channel's samples per bit from the nearest
 8/n for a whole n, in samples. The median RMS of the decision-aided run
 is taken over every sector, since none slips.
 
+The same target on the earlier NCO, whose carry could hold a negative
+jump or adjustment back for many beats when the step lies close to 8/n,
+gave the following by distance (the same 2,000 sectors, with the slicer):
+
+========================== ======= ================= ================= ============= =============
+distance from 8/n          sectors slipping, earlier slipping, current slips,        slips,
+(samples)                          NCO               NCO               earlier NCO   current NCO
+========================== ======= ================= ================= ============= =============
+0 to 0.005                 42      12                12                52            51
+0.005 to 0.02              114     29                28                132           128
+0.02 to 0.05               218     64                66                271           275
+0.05 to 0.1                376     106               107               464           461
+0.1 to 0.2                 542     140               141               581           584
+0.2 and more               708     174               175               736           736
+all sectors                2,000   525               529               2,236         2,235
+========================== ======= ================= ================= ============= =============
+
+The new NCO leaves the slips where they were. They did not depend on the
+distance from 8/n before and do not now (between 25 and 30 % of the
+sectors slip in every group), so the carry was not their cause.
+
 With the written bits in place of the decisions no sector slips, so the
 loop and its programming do not slip on their own, and every slip of the
 datapath follows decision errors. The slips grow steeply with PW50, from
 3 % of the sectors at PW50/T below 1.94 to 54 % above 2.27, as the
-equalized SNR falls. They do not depend on the distance from 8/n, where
-the NCO's carry can hold a negative jump back (between 25 and 29 % of
-the sectors slip in every group).
+equalized SNR falls.
 
-All but 5 first slips fall in gear 2 (quartiles of all first slips at
-bauds 646, 1,368 and 2,455), and acquisition's frequency error sets when.
-The 182 slipping sectors that acquisition left 1,000 ppm or more off have
-their first slip at a median of baud 561, and 126 of them before baud 700,
-soon after the data gear takes over at baud 320, while the 124 left below
-300 ppm slip late, at a median of baud 2,430. A sector left 1,000 ppm or
+All but 6 first slips fall in gear 2 (quartiles of all first slips at
+bauds 654, 1,370 and 2,483), and acquisition's frequency error sets when.
+The 184 slipping sectors that acquisition left 1,000 ppm or more off have
+their first slip at a median of baud 564, and 125 of them before baud 700,
+soon after the data gear takes over at baud 320, while the 123 left below
+300 ppm slip late, at a median of baud 2,431. A sector left 1,000 ppm or
 more off slips in 53 % of cases, against 20 % below 300 ppm. With correct
 decisions the loop pulls in those frequency errors without a slip, but
 with the slicer the phase error of the pull-in costs decisions.
+
+The Python run of this study counts 529 slipping sectors where ``make
+targets-full`` counts 537 on the block for the same draws (525 and 547 on
+the earlier NCO). The difference has not been traced.
+
+The pull-in and data-gear sweeps that follow were run on the earlier NCO.
 
 Faster integral gains in gears 0 and 1 would pull in more of the
 frequency before the data gear. ``make study-loop LOOP_SWEEP=pullin
@@ -684,7 +710,8 @@ rule.
 
 
 Even with correct decisions the RMS timing error has a median of
-0.044 T, and only 31 of the 2,000 sectors reach 0.03 T. ``make study-loop
+0.043 T on the current NCO, and only 31 of the 2,000 sectors reach
+0.03 T. ``make study-loop
 LOOP_SWEEP=aided LOOP_AIDED=1`` sweeps the data gear with both kinds of
 decision on 60 sectors drawn like the full set:
 
