@@ -12,59 +12,64 @@ Missed targets
 
 Every requirement target is missed at 16 dB input SNR with acquisition in
 front. The best figure below is from ``make targets-full`` (2,000
-sectors) unless it names another target, and the results page has the
-rest. The block and its Python copy agree bit for bit in every sector of
-``ous_1r``, so none of these is a datapath fault. These figures were
-measured on the earlier NCO, which held back in a carry any adjustment
-that would put an instant before the start of its beat. The 2,000-sector
-set has not been run again with the NCO that places every adjustment
-within its beat.
+sectors, ``ous_1r``) unless it names another target, and the results page
+has the rest. Every figure was measured on the current NCO, which places
+every adjustment within its beat. The block and its Python copy agree bit
+for bit in every sector of both tops, so none of these is a datapath
+fault.
 
 ============================ =============================== ==============================================
 target                       best figure                     reason
 ============================ =============================== ==============================================
-acquisition phase error,     55.8 % of sectors (1,115),      The Cramer-Rao bound over the longest window
-4 % of T at baud 120 in      median 0.035 T. The first       allowed is 0.042 to 0.056 T at baud 120 (one
-99 % of sectors              attempt, a 96-baud window       standard deviation), 2.7 to 3.6 times what
-                             (``make targets                 99 % of sectors need. On the earlier NCO
-                             TGT_ACQ=8,96,3``), met 52 %     some jumps also waited in its carry.
-                             of 48 sectors.
+acquisition phase error,     56.7 % of sectors (1,134),      The Cramer-Rao bound over the longest window
+4 % of T at baud 120 in      median 0.034 T. ``ous_2r``      allowed is 0.042 to 0.056 T at baud 120 (one
+99 % of sectors              meets it in 66.5 % (1,330,      standard deviation), 2.7 to 3.6 times what
+                             ``make targets-2r-full          99 % of sectors need.
+                             TGT2_BYPASS=0``).
 acquisition frequency error, 11.5 % of sectors (230),        The Cramer-Rao bound is 583 to 787 ppm, 15 to
-100 ppm at baud 120 in 99 %  median 493 ppm. The first       20 times what 99 % of sectors need. The
-of sectors                   attempt met 6 % of 48 sectors.  estimate is close to the bound.
+100 ppm at baud 120 in 99 %  median 493 ppm. ``ous_2r``      20 times what 99 % of sectors need. The
+of sectors                   meets it in 14.0 % (279).       estimate is close to the bound.
 tracking RMS timing error,   2 of 2,000 sectors; median      Tentative decisions at a model output SNR of
-0.03 T                       0.061 T without a slip          about 8 dB, and the loop itself. At 22 dB
-                                                             input SNR the median is 0.028 T (``make
-                                                             study-ppm``). With the written bits as
-                                                             decisions it is still 0.044 T, met in 31
+0.03 T                       0.061 T without a slip.         about 8 dB, and the loop itself. At 22 dB
+                             ``ous_2r`` meets it in 87,      input SNR the median is 0.028 T (``make
+                             median 0.043 T without a slip.  study-ppm``). With the written bits as
+                                                             decisions it is still 0.043 T, met in 31
                                                              sectors (``make study-slips
                                                              SLIP_SECTORS=2000``). A wider data gear is
                                                              unstable over the loop's 9 beats and a
                                                              narrower one falls behind the speed
                                                              modulation (``make study-loop
-                                                             LOOP_SWEEP=aided LOOP_AIDED=1``).
-no cycle slips               1,453 of 2,000 sectors without  Decision errors. With the written bits as
-                             a slip                          decisions no sector slips (``make
+                                                             LOOP_SWEEP=aided LOOP_AIDED=1``, earlier
+                                                             NCO).
+no cycle slips               1,463 of 2,000 sectors without  Decision errors. With the written bits as
+                             a slip. ``ous_2r`` has 1,920.   decisions no sector slips (``make
                                                              study-slips SLIP_SECTORS=2000``). The
                                                              slips grow with PW50 as the equalized SNR
                                                              falls, and come early in the data gear
                                                              where acquisition left 1,000 ppm or more.
-output SNR within 0.5 dB of  1,254 of 2,000 sectors; median  Slipping sectors, and about 0.2 dB of
-the model                    loss 0.25 dB without a slip     interpolator error at OSR 1.25.
-sync index exact             1,789 of 2,000 sectors          Slips and timing error ahead of the mark.
-sync fractional phase within 612 of 2,000 sectors, median    The timing error at the mark.
-1/32 T                       0.051 T
+                                                             A frequency limit of 2,000 ppm cut the
+                                                             slips of 500 sectors from 427 to 413
+                                                             (``make targets-full
+                                                             TGT_FULL_SECTORS=500 TGT_FLIM=2000``).
+output SNR within 0.5 dB of  1,260 of 2,000 sectors; median  Slipping sectors, and about 0.2 dB of
+the model                    loss 0.25 dB without a slip.    interpolator error at OSR 1.25.
+                             ``ous_2r`` has 1,820.
+sync index exact             1,791 of 2,000 sectors.         Slips and timing error ahead of the mark.
+                             ``ous_2r`` has 1,941.
+sync fractional phase within 615 of 2,000 sectors, median    The timing error at the mark.
+1/32 T                       0.051 T. ``ous_2r`` has 854,
+                             median 0.037 T.
 ============================ =============================== ==============================================
 
-``ous_2r`` misses the tracking, output SNR and sync targets too, measured
-on the earlier NCO in acquisition bypass from a random start phase (``make targets-2r-full``,
-2,000 sectors): output SNR within 0.5 dB in 1,194 sectors, slips in 237,
-sync index exact in 1,603, tracking RMS met in 87. That set ran on the
-one-reader loop gains. The harness now scales the data gear by 9/12 for
-the loop's 12 beats, which gave slightly fewer slips on 120 sectors of the
-Python datapath (``make study-loop LOOP_READERS=2 LOOP_BYPASS=0
-LOOP_SWEEP=latency``), but the full set has not been run again, and its
-acquisition targets are not measured on the block.
+``ous_2r`` misses the same targets on the full set with acquisition in
+front, LMS off and its own loop gains and window (``make targets-2r-full
+TGT2_BYPASS=0``, 2,000 sectors), with the figures above. It slips in 80
+sectors against 537 for ``ous_1r``, and the block's mean gain over reader
+0 alone is 2.79 dB (model 1.89 dB). No sector failed acquisition, but 19
+sectors with the 112-baud window handed off at baud 121, past the
+requirement's 120 bauds, so the harness's rule that shortens the window
+where the hand-off would come late misses some zones. Why has not been
+traced.
 
 Line coverage of ``ous_2r`` is 89.2% (576 of 646 points, ``make
 coverage``), below the 90% goal, so that target fails. Eight lines of

@@ -943,7 +943,8 @@ reader.
 The loop of ``ous_2r`` is 12 beats long against 9 for one reader, so the
 harness programs its own gains. ``make study-loop LOOP_READERS=2
 LOOP_BYPASS=0 LOOP_SWEEP=latency`` (120 two-reader sectors drawn like the
-full set, acquisition in front, Python datapath) tried the one-reader
+full set, acquisition in front, Python datapath, on the earlier NCO) tried
+the one-reader
 gains, 9/12 of them and half of them, for the preamble gears (per beat)
 and the data gear (per baud) apart:
 
@@ -979,79 +980,95 @@ deadline. That is about half of the zones below OSR 1.94 (OSR 1.25
 included) and none above. Over 48 two-reader sectors with acquisition in
 front, 16 at each of OSR 1.25, 2.00 and 3.33, every sector handed off by
 baud 120, at baud 103 at OSR 1.25 and 116 at the others, and none failed
-(``make targets-2r-model TGT2_SECTORS=48 TGT2_BYPASS=0``). The block
-itself, on the 12 sectors of ``make targets-2r-acq`` with LMS on, hands
-off by baud 120 in all of them and matches the Python copy bit for bit.
-The shorter window has the wider Cramer-Rao bounds of a 96-baud window.
+(``make targets-2r-model TGT2_SECTORS=48 TGT2_BYPASS=0``, on the earlier
+NCO). The block itself, on the 12 sectors of ``make targets-2r-acq`` with
+LMS on, hands off by baud 120 in all of them and matches the Python copy
+bit for bit on the current NCO. On the full set, however, 19 sectors with
+the 112-baud window hand off at baud 121 (see below). The shorter window
+has the wider Cramer-Rao bounds of a 96-baud window.
 
-The zones run in acquisition bypass with LMS off, as ``TGT_BYPASS=1`` sets
-them for one reader, so that the gain of two readers over one compares the
-two datapaths from the same NCO placement. The acquisition targets are
-therefore not measured on ``ous_2r``. The bench resets the block and starts
+The reduced set of CI (``make targets-2r``) runs its zones in acquisition
+bypass with LMS off, as ``TGT_BYPASS=1`` sets them for one reader, and the
+full set runs them with acquisition in front and LMS off (``make
+targets-2r-full TGT2_BYPASS=0``). The bench resets the block and starts
 each sector at a random phase, as for ``ous_1r``.
 
 The floating-point model interpolates each reader at its true instants
 (the bit instants delayed by its offset) and combines the two with the
 zone's joint taps. The gain of two readers over one compares the output
 SNR of ``ous_2r`` with that of reader 0 alone through the bit-true
-one-reader datapath, from the same NCO placement (the Python copy, which
-matches ``ous_1r`` baud for baud), and the model's gain compares the
-model's two-reader output with reader 0 alone in the same model.
+one-reader datapath, from the same start and with the same zone words, so
+with acquisition in front that datapath acquires from reader 0 alone (the
+Python copy, which matches ``ous_1r`` baud for baud). The model's gain
+compares the model's two-reader output with reader 0 alone in the same
+model.
 
-Both target runs (``make targets-2r`` with 12 sectors in CI, 4 at each of
-OSR 1.25, 2.00 and 3.33, and ``make targets-2r-full`` with 2,000 sectors
-outside it) also run the Python two-reader datapath on every dump, and the
-block matches it bit for bit in all 12 sectors of the reduced set. The
-first instants of a sector can read the last lanes of the beat before the
-start beat through a reader offset. That beat leaves the equalizer through
-the taps in force before the start beat, which are 0 after the reset the
-bench gives every sector, and the Python copy takes it so.
-``make targets-2r-acq`` runs the same 12 sectors with acquisition in front
-and LMS on, and matches in all 12 as well.
-
-The full set below was run on the final bench, which resets the block and
-starts every sector at a random phase (``make targets-2r-full``), and the
-Python copy matched the block in all 2,000 sectors. It ran on the one-reader
-loop gains, before the two-reader gains above, and has not been run again. The clock-offset study
-further down was measured with an earlier bench, which placed bit 0 on an
-NCO instant and did not reset the block between sectors, and has not been
-run again since.
+Both target runs also run the Python two-reader datapath on every dump.
+The first instants of a sector can read the last lanes of the beat before
+the start beat through a reader offset. That beat leaves the equalizer
+through the taps in force before the start beat, which are 0 after the
+reset the bench gives every sector, and the Python copy takes it so. On
+the current NCO the block matches the Python copy bit for bit in all 12
+sectors of ``make targets-2r``, in all 12 of ``make targets-2r-acq``
+(acquisition in front, LMS on) and in all 2,000 of the full set, whose
+figures follow. The full set ran with the two-reader loop gains and
+acquisition window above, and leaves out the group-fit cross-check, as the
+one-reader full set does.
 
 ============================ ====================== ===============================
 target                       requirement            full set, 2,000 sectors
 ============================ ====================== ===============================
-acquisition phase error      at most 4 % of T in    not measured, acquisition
-                             99 % of sectors        bypass
-acquisition frequency error  at most 100 ppm in     not measured, acquisition
-                             99 % of sectors        bypass
-tracking RMS timing error    at most 0.03 T         median 0.053 T without a slip,
-                                                    met in 87 sectors
-cycle slips                  none                   742 in 237 sectors
-output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 201 of 432, worst loss
-                             model                  11.63 dB
-output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 538 of 888, worst loss
-                             model                  11.13 dB
-output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 455 of 680, worst loss
-                             model                  10.47 dB
-sync index                   exact                  exact in 1,603 of 2,000, no
-                                                    mark in 306
-sync fractional phase        within 1/32 T of the   met in 459 of 2,000
+acquisition phase error      at most 4 % of T at    met in 1,330, median 0.029 T,
+                             baud 120 in 99 % of    99th percentile 0.12 T
+                             sectors
+acquisition frequency error  at most 100 ppm at     met in 279, median 398 ppm,
+                             baud 120 in 99 % of    99th percentile 1,693 ppm
+                             sectors
+tracking RMS timing error    at most 0.03 T         met in 87, median 0.044 T,
+                                                    without a slip median
+                                                    0.043 T, worst 0.204 T
+cycle slips                  none                   335 in 80 sectors
+output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 336 of 432, worst loss
+                             model                  10.32 dB
+output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 828 of 888, worst loss
+                             model                  11.94 dB
+output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 656 of 680, worst loss
+                             model                  4.61 dB
+sync index                   exact                  exact in 1,941, no mark in 23,
+                                                    off in 36
+sync fractional phase        within 1/32 T of the   met in 854, median 0.037 T
                              model
-gain of two readers over     none (reported)        model 1.89 dB, block 1.64 dB
+gain of two readers over     none (reported)        model 1.89 dB, block 2.79 dB
 one, mean
 ============================ ====================== ===============================
 
-The model's output SNR is 9.8 dB in every OSR band of the full set, against
-about 7.9 dB for one reader, and the sectors cover clock offsets up to 500
-ppm. With the random start phase and no acquisition, the loop starts up to
-half a baud off and slips in 237 sectors (547 for ``ous_1r`` with
-acquisition in front on the same seeds), which costs most of the misses
-above. ``make targets-2r`` prints the same table for its 12 sectors.
-The least gain of the full set, -6.1 dB, is in a sector that slips.
+The model's output SNR is 9.8 dB in every OSR band of the full set,
+against about 7.9 dB for one reader, and the sectors cover clock offsets
+up to 500 ppm. No sector failed acquisition. 1,981 sectors handed off
+between baud 101 and baud 120, and 19 at baud 121, one baud past the
+requirement, so they miss both acquisition targets. All 19 run the
+112-baud window at OSR 1.33 to 2.00, so the harness's rule for shortening
+the window misses some zones. Why it does has not been traced. In 32
+sectors, all with the 96-baud window, the NCO at baud 120 is more than
+0.02 T from where the jump was aimed, which has not been traced either.
+
+Two readers slip far less than one. 80 sectors slip, against 537 for
+``ous_1r`` on the same draws, 87 sectors reach 0.03 T RMS against 2, and
+1,820 keep their output SNR within 0.5 dB of the model against 1,260. A
+sector without a slip loses a median of 0.20 dB (0.33, 0.20 and 0.16 dB
+in the three OSR bands). The block's mean gain of 2.79 dB exceeds the
+model's 1.89 dB because the one-reader reference slips more, and its
+median is 2.36 dB. The least gain, -5.15 dB, is in a sector where
+``ous_2r`` slips. On the earlier NCO, in acquisition bypass and with the
+one-reader loop gains, the same set had 237 slipping sectors, 87 sectors
+within 0.03 T and a mean gain of 1.64 dB. ``make targets-2r`` prints the
+same table for its 12 sectors.
 
 The clock-offset study of ``ous_2r`` (``make study-ppm-2r``, four sectors
 a point, conditions of the one-reader study with two readers drawn as
-above) gives:
+above, zones in acquisition bypass) was measured with an earlier bench,
+which placed bit 0 on an NCO instant and did not reset the block between
+sectors, and on the earlier NCO. It gave:
 
 ===== ===== =========== =========== ============== ===== ===========
 OSR   ppm   model SNR   block SNR   worst loss     slips mean RMS
