@@ -317,7 +317,7 @@ def summarize(results, source):
     limited = [r for r in results if "freq_limit_hit" in r]
     if limited:
         hits = sum(r["freq_limit_hit"] for r in limited)
-        rows.append(("frequency limit", "reported", "STATUS.FREQ_LIM set in %d sectors" % hits, "%d sectors" % len(limited)))
+        rows.append(("frequency limit", "reported", "STATUS.FREQ_LIM set in %d of %d sectors" % (hits, len(limited)), ""))
     if source == "dut":
         index = figure("sync_index_error")
         missing = sum(1 for r in results if not r.get("sync_found", 0))
