@@ -13,10 +13,11 @@ The NCO was changed late in the design. It now places every adjustment,
 the hand-off jump included, within the beat it reaches or the next one,
 where the earlier NCO held back in a carry any adjustment that would have
 put an instant before the start of its beat (datapath specification, NCO
-and interpolators). The target tables, the frequency limit and the slip
-table by distance from 8/n were measured on the current NCO, and each
-says so. Every other figure on this page was measured on the earlier NCO
-and has not been run again, as its section says.
+and interpolators). The target tables of both tops, the frequency limit,
+the clock-offset and input-SNR study of ``ous_1r`` and the slip table
+were measured on the current NCO, and each says so. Every other figure on
+this page was measured on the earlier NCO and has not been run again, as
+its section says.
 
 Channel
 -------
