@@ -13,9 +13,9 @@ The NCO was changed late in the design. It now places every adjustment,
 the hand-off jump included, within the beat it reaches or the next one,
 where the earlier NCO held back in a carry any adjustment that would have
 put an instant before the start of its beat (datapath specification, NCO
-and interpolators). The target tables of both tops, the frequency limit,
-the clock-offset and input-SNR study of ``ous_1r`` and the slip table
-were measured on the current NCO, and each says so. Every other figure on
+and interpolators). The target tables and clock-offset studies of both
+tops, the frequency limit, the input-SNR sweep and the slip table were
+measured on the current NCO, and each says so. Every other figure on
 this page was measured on the earlier NCO and has not been run again, as
 its section says.
 
@@ -1067,33 +1067,40 @@ same table for its 12 sectors.
 
 The clock-offset study of ``ous_2r`` (``make study-ppm-2r``, four sectors
 a point, conditions of the one-reader study with two readers drawn as
-above, zones in acquisition bypass) was measured with an earlier bench,
-which placed bit 0 on an NCO instant and did not reset the block between
-sectors, and on the earlier NCO. It gave:
+above) runs its zones in acquisition bypass at the nominal step, so the
+loop closes at baud 16 from the random start phase, up to half a baud
+off, and must also pull in the clock offset. On the current NCO and bench
+it gives:
 
 ===== ===== =========== =========== ============== ===== ===========
 OSR   ppm   model SNR   block SNR   worst loss     slips mean RMS
                         (mean)      (one sector)         error
 ===== ===== =========== =========== ============== ===== ===========
-1.25  0     9.46 dB     8.94 dB     0.83 dB        0     0.060 T
-1.25  100   10.17 dB    9.46 dB     1.05 dB        0     0.068 T
-1.25  200   9.09 dB     8.47 dB     0.86 dB        0     0.077 T
-1.25  300   10.01 dB    9.42 dB     0.94 dB        0     0.059 T
-1.25  400   9.19 dB     8.14 dB     2.92 dB        2     0.105 T
-1.25  500   10.66 dB    9.89 dB     0.99 dB        0     0.060 T
-2.00  0     9.63 dB     9.41 dB     0.28 dB        0     0.046 T
-2.00  100   10.19 dB    9.97 dB     0.28 dB        0     0.042 T
-2.00  200   10.04 dB    9.83 dB     0.27 dB        0     0.044 T
-2.00  300   9.48 dB     9.15 dB     0.42 dB        0     0.061 T
-2.00  400   9.62 dB     9.43 dB     0.35 dB        0     0.043 T
-2.00  500   9.44 dB     9.21 dB     0.28 dB        0     0.047 T
-3.33  0     10.40 dB    10.27 dB    0.15 dB        0     0.034 T
-3.33  100   9.72 dB     9.59 dB     0.16 dB        0     0.039 T
-3.33  200   10.03 dB    9.92 dB     0.15 dB        0     0.034 T
-3.33  300   9.48 dB     9.32 dB     0.21 dB        0     0.043 T
-3.33  400   9.07 dB     8.97 dB     0.13 dB        0     0.039 T
-3.33  500   9.36 dB     9.22 dB     0.22 dB        0     0.046 T
+1.25  0     9.38 dB     8.29 dB     2.10 dB        0     0.095 T
+1.25  100   10.10 dB    8.82 dB     3.44 dB        2     0.097 T
+1.25  200   9.15 dB     8.46 dB     1.65 dB        0     0.073 T
+1.25  300   9.99 dB     9.41 dB     0.91 dB        0     0.050 T
+1.25  400   9.14 dB     8.43 dB     1.56 dB        0     0.083 T
+1.25  500   10.66 dB    10.06 dB    0.83 dB        0     0.039 T
+2.00  0     9.74 dB     8.19 dB     4.79 dB        7     0.142 T
+2.00  100   10.12 dB    8.48 dB     3.84 dB        1     0.123 T
+2.00  200   10.07 dB    9.92 dB     0.23 dB        0     0.030 T
+2.00  300   9.50 dB     7.43 dB     4.87 dB        4     0.178 T
+2.00  400   9.72 dB     8.79 dB     2.34 dB        0     0.096 T
+2.00  500   9.42 dB     8.36 dB     3.66 dB        1     0.093 T
+3.33  0     10.43 dB    7.55 dB     6.48 dB        8     0.182 T
+3.33  100   9.65 dB     9.57 dB     0.10 dB        0     0.034 T
+3.33  200   10.07 dB    8.80 dB     3.01 dB        1     0.117 T
+3.33  300   9.38 dB     8.19 dB     2.43 dB        0     0.122 T
+3.33  400   9.24 dB     8.77 dB     0.89 dB        0     0.075 T
+3.33  500   9.24 dB     8.47 dB     1.91 dB        0     0.085 T
 ===== ===== =========== =========== ============== ===== ===========
 
-At OSR 2.00 and 3.33 every point is within 0.5 dB of the model, up to
-500 ppm. At OSR 1.25 no point is, and the point at 400 ppm slips twice.
+Only 2 of the 18 points are within 0.5 dB of the model, and sectors slip
+at every OSR. We put most of the loss down to the start in bypass,
+because the full set with acquisition in front (above) slips in 4 % of
+its sectors. The
+same study on an earlier bench, which placed bit 0 on an NCO instant and
+did not reset the block between sectors, and on the earlier NCO, had
+every point at OSR 2.00 and 3.33 within 0.5 dB and slipped only at OSR
+1.25, so the two runs differ in the start phase as well as in the NCO.
