@@ -14,8 +14,8 @@ the hand-off jump included, within the beat it reaches or the next one,
 where the earlier NCO held back in a carry any adjustment that would have
 put an instant before the start of its beat (datapath specification, NCO
 and interpolators). The target tables and clock-offset studies of both
-tops, the frequency limit, the input-SNR sweep and the slip table were
-measured on the current NCO, and each says so. Every other figure on
+tops, the frequency limit, the input-SNR sweep, the clean-preamble trace
+and the slip table were measured on the current NCO, and each says so. Every other figure on
 this page was measured on the earlier NCO and has not been run again, as
 its section says.
 
@@ -375,10 +375,10 @@ rarely reached, so the harness keeps it off.
 Acquisition on clean preambles
 ------------------------------
 
-This section was measured on the earlier NCO. On a noiseless, jitter-free
-preamble acquisition should put the jump on the true instant and load the
-true step. It comes close but not exactly,
-and ``make study-bias`` traces why on nine clean sectors, at OSR 1.25,
+On a noiseless, jitter-free preamble acquisition should put the jump on
+the true instant and load the true step. It comes close but not exactly,
+and ``make study-bias`` traces why on nine clean sectors (on the current
+NCO, which gives the same figures as the earlier one here), at OSR 1.25,
 2.00 and 3.33 and PW50/T 1.6, 2.0 and 2.6, with no offsets and no speed
 modulation. It runs the bit-true Python copy of acquisition, then makes
 one step at a time exact in floating point and prints what is left after
@@ -473,11 +473,11 @@ OSR   PW50/T aim       step     NCO at     stamped at ADC rounding at
 The aim now sits half a step of mu (0.0063 T at OSR 1.25, 0.0023 T at
 3.33) late on purpose, and the stamped instant is centred instead. On
 these nine sectors the NCO puts baud 120 where the jump aimed it, within
-0.0007 T, so no part of the jump waited in the NCO's carry, and the
-stamped phase differs from it only by the truncation of mu. The
-self-test's clean sector at OSR 2.00 is one where the jump waits: it is
-aimed 0.027 T from the true instant, and the NCO is still 0.46 T off at
-baud 120 (``make targets-selftest``, see the known issues).
+0.0007 T, and the stamped phase differs from it only by the truncation of
+mu. The self-test's clean sector at OSR 2.00 is aimed 0.027 T from the
+true instant, and the NCO is 0.023 T off at baud 120 (``make
+targets-selftest``). On the earlier NCO that sector's jump waited in the
+carry, and the NCO was still 0.46 T off at baud 120.
 
 What the harness REF leaves on clean sectors is the ADC's rounding of a
 noiseless preamble, up to 0.019 T and 159 ppm, and at OSR 3.33 the block
