@@ -14,8 +14,9 @@ the hand-off jump included, within the beat it reaches or the next one,
 where the earlier NCO held back in a carry any adjustment that would have
 put an instant before the start of its beat (datapath specification, NCO
 and interpolators). The target tables and clock-offset studies of both
-tops, the frequency limit, the input-SNR sweep, the clean-preamble trace
-and the slip table were measured on the current NCO, and each says so. Every other figure on
+tops, the frequency limit, the input-SNR sweep, the clean-preamble trace,
+the LMS runs of the reduced set and the slip table were measured on the
+current NCO, and each says so. Every other figure on
 this page was measured on the earlier NCO and has not been run again, as
 its section says.
 
@@ -493,26 +494,27 @@ LMS
 ---
 
 Sign-sign LMS adapts the 15 taps beside the main one from gear 1 on, one
-update per NCO beat. On the earlier NCO we ran the reduced set again with
-LMS on in every zone (``make targets-lms``, whose ``TGT_LMS_SHIFT`` sets
-the step shift and is 3 unless given), against the same floating-point
-model, which keeps the zone's taps. In both LMS runs the Python copy of the datapath, with its own
-LMS, matched the block bit for bit in all 48 sectors.
+update per NCO beat. We ran the reduced set again with LMS on in every
+zone (``make targets-lms``, whose ``TGT_LMS_SHIFT`` sets the step shift
+and is 3 unless given), against the same floating-point model, which keeps
+the zone's taps. In both LMS runs the Python copy of the datapath, with
+its own LMS, matched the block bit for bit in all 48 sectors. All three
+columns are on the current NCO.
 
 ============================ ===================== ===================== =====================
 target, 48 sectors           LMS off               LMS on, step shift 3  LMS on, step shift 5
                              (``make targets``)    (``make               (``make targets-lms
                                                    targets-lms``)        TGT_LMS_SHIFT=5``)
 ============================ ===================== ===================== =====================
-output SNR, OSR 1.25 to 1.70 met in 6 of 16, worst met in 6 of 16, worst met in 4 of 16, worst
-                             loss 2.09 dB          loss 2.00 dB          loss 2.09 dB
-output SNR, OSR 1.70 to 2.60 met in 12 of 16,      met in 13 of 16,      met in 11 of 16,
-                             worst loss 3.49 dB    worst loss 2.78 dB    worst loss 3.29 dB
-output SNR, OSR 2.60 to 3.33 met in 14 of 16,      met in 14 of 16,      met in 12 of 16,
-                             worst loss 1.23 dB    worst loss 1.19 dB    worst loss 1.76 dB
-median SNR loss by band      0.55, 0.26, 0.23 dB   0.51, 0.27, 0.24 dB   0.55, 0.33, 0.28 dB
-cycle slips                  18 in 6 sectors       18 in 5 sectors       21 in 7 sectors
-sync index exact             46 of 48              47 of 48              47 of 48
+output SNR, OSR 1.25 to 1.70 met in 6 of 16, worst met in 5 of 16, worst met in 3 of 16, worst
+                             loss 8.57 dB          loss 4.07 dB          loss 7.69 dB
+output SNR, OSR 1.70 to 2.60 met in 9 of 16, worst met in 12 of 16,      met in 9 of 16, worst
+                             loss 2.63 dB          worst loss 1.73 dB    loss 6.64 dB
+output SNR, OSR 2.60 to 3.33 met in 13 of 16,      met in 13 of 16,      met in 13 of 16,
+                             worst loss 3.45 dB    worst loss 6.51 dB    worst loss 3.57 dB
+median SNR loss by band      0.53, 0.34, 0.22 dB   0.55, 0.28, 0.25 dB   0.61, 0.30, 0.26 dB
+cycle slips                  56 in 12 sectors      40 in 9 sectors       51 in 9 sectors
+sync index exact             44 of 48              42 of 48              43 of 48
 ============================ ===================== ===================== =====================
 
 The harness designs each zone's taps for the sector's own PW50, so LMS has
@@ -521,7 +523,8 @@ is a zone whose taps no longer fit the channel. The top-level test
 ``lms_pw50`` (``make test-top``) runs one sector of PW50/T 2.6 at OSR 2.0
 and 16 dB twice, on taps designed for PW50/T 1.6 with the target for 2.6,
 first with the taps fixed and then with LMS at step shift 5. The output SNR
-is taken on the written bits (verification page).
+is taken on the written bits (verification page). The figures below are
+from the earlier NCO.
 
 ============== ===================== ===================== ======================
 seed           run                   first 512 data bits   last 1,024 data bits
