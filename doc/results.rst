@@ -983,9 +983,9 @@ bauds, at a lag of 3 blocks, in the zones where the count would pass the
 deadline. That is about half of the zones below OSR 1.94 (OSR 1.25
 included) and none above. Over 48 two-reader sectors with acquisition in
 front, 16 at each of OSR 1.25, 2.00 and 3.33, every sector handed off by
-baud 120, at baud 103 at OSR 1.25 and 116 at the others, and none failed
-(``make targets-2r-model TGT2_SECTORS=48 TGT2_BYPASS=0``, on the earlier
-NCO). The block itself, on the 12 sectors of ``make targets-2r-acq`` with
+baud 120, at baud 103 at OSR 1.25, 116 or 117 at OSR 2.00 and 116 at
+OSR 3.33, and none failed (``make targets-2r-model TGT2_SECTORS=48
+TGT2_BYPASS=0``, current NCO). The block itself, on the 12 sectors of ``make targets-2r-acq`` with
 LMS on, hands off by baud 120 in all of them and matches the Python copy
 bit for bit on the current NCO. On the full set, however, 19 sectors with
 the 112-baud window hand off at baud 121 (see below). The shorter window
