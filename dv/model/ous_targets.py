@@ -136,6 +136,9 @@ def analyze(path, designs, source, compare=False, fit=True):
             result["python_rms"] = float(np.sqrt(np.mean(errors**2))) if len(errors) else float("nan")
             result["python_snr"] = check.output_snr()
 
+    if registers is not None and sector["fields"].get("freq_limit_on", 0):
+        result["freq_limit_hit"] = (registers["STATUS"] >> 10) & 1
+
     if sector.get("readers", 1) > 1:
         # The first reader alone, as ous_1r would read it: the float model and
         # the bit-true one-reader datapath on the same dump
@@ -311,6 +314,10 @@ def summarize(results, source):
             rows.append(("gain of two readers over one, %s" % label, "reported",
                          "mean %.2f dB, least %.2f dB (first reader alone through the one-reader datapath)" % (gain.mean(), gain.min()),
                          "%d sectors" % len(measured)))
+    limited = [r for r in results if "freq_limit_hit" in r]
+    if limited:
+        hits = sum(r["freq_limit_hit"] for r in limited)
+        rows.append(("frequency limit", "reported", "STATUS.FREQ_LIM set in %d of %d sectors" % (hits, len(limited)), ""))
     if source == "dut":
         index = figure("sync_index_error")
         missing = sum(1 for r in results if not r.get("sync_found", 0))
@@ -347,8 +354,18 @@ def main():
         print("error: no sector dumps in %s" % args.dumps)
         return 1
 
+    # Per-sector results go to a side file as they come, so a run cut short
+    # still shows how far it got
+    partial = open(args.summary + ".partial", "w") if args.summary else None
+    outcomes = []
     with ProcessPoolExecutor(max(1, args.jobs)) as pool:
-        outcomes = list(pool.map(_job, [(p, designs, args.source, args.compare, not args.no_fit) for p in paths]))
+        for outcome in pool.map(_job, [(p, designs, args.source, args.compare, not args.no_fit) for p in paths]):
+            outcomes.append(outcome)
+            if partial:
+                partial.write(json.dumps(outcome[0] if outcome[0] else {"error": outcome[1]}, default=float) + "\n")
+                partial.flush()
+    if partial:
+        partial.close()
     failures = [error for _, error in outcomes if error]
     results = [result for result, _ in outcomes if result]
     if failures:
