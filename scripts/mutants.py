@@ -14,6 +14,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -155,12 +156,42 @@ def make_command(copy, test):
     return ["make", "--no-print-directory", "-C", copy] + shlex.split(test)
 
 
-def baseline_check(root, work, test, index):
+def run_bounded(command, timeout):
+    """Runs a command in its own process group and ends the whole group on a
+    time-out, so that no simulator outlives it. Returns the exit status, or
+    None on a time-out."""
+    process = subprocess.Popen(command, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, start_new_session=True)
+    try:
+        return process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return None
+
+
+# A test's own verdict in a simulation log: an error or failed assertion of
+# the testbench, a fatal stop, or a failing test or watchdog line
+VERDICT = re.compile(r"^(ERROR|FATAL|FAIL)\b")
+
+
+def bench_failed(copy):
+    """True when a simulation log of the copy holds the testbench's own failure."""
+    for folder, _, files in os.walk(os.path.join(copy, "build")):
+        for name in files:
+            if not name.endswith(".log"):
+                continue
+            with open(os.path.join(folder, name), errors="replace") as handle:
+                if any(VERDICT.match(line) for line in handle):
+                    return True
+    return False
+
+
+def baseline_check(root, work, test, index, timeout):
     copy = os.path.join(work, f"baseline{index}")
     fresh_copy(root, copy)
-    check = subprocess.run(make_command(copy, test), capture_output=True, text=True)
+    status = run_bounded(make_command(copy, test), timeout)
     shutil.rmtree(copy, ignore_errors=True)
-    return check.returncode == 0
+    return status == 0
 
 
 def run_row(root, work, row, timeout, keep=False):
@@ -184,11 +215,16 @@ def run_row(root, work, row, timeout, keep=False):
     if build.returncode != 0:
         return "no-build", ""
     start = time.time()
-    try:
-        test = subprocess.run(make_command(copy, row["test"]), capture_output=True, text=True, timeout=timeout)
-        status = "killed" if test.returncode != 0 else "survived"
-    except subprocess.TimeoutExpired:
+    result = run_bounded(make_command(copy, row["test"]), timeout)
+    if result is None:
         status = "survived (time-out)"
+    elif result == 0:
+        status = "survived"
+    elif bench_failed(copy):
+        status = "killed"
+    else:
+        # A failed build or a crash is no verdict of the testbench
+        status = "survived (no verdict)"
     took = time.time() - start
     if status == "killed" and not keep:
         shutil.rmtree(copy, ignore_errors=True)
@@ -243,7 +279,9 @@ def run(args):
     settled = ("waived", "equivalent")
     tests = sorted({row["test"] for row in rows if not row["note"].startswith(settled)})
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        checks = {test: pool.submit(baseline_check, root, work, test, index) for index, test in enumerate(tests)}
+        checks = {
+            test: pool.submit(baseline_check, root, work, test, index, args.timeout) for index, test in enumerate(tests)
+        }
         baseline = {test: future.result() for test, future in checks.items()}
     for test in tests:
         print(f"baseline {test}: {'passes' if baseline[test] else 'FAILS'}")

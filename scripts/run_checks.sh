@@ -66,6 +66,10 @@ for target in "$@"; do
   if [ "$status" -ne 0 ] && [ "$f" -eq 0 ]; then
     f=1
   fi
+  # A target that ran nothing has not passed
+  if [ -n "$summary" ] && [ $((p + f)) -eq 0 ]; then
+    f=1
+  fi
   passed=$((passed + p))
   failed=$((failed + f))
   if [ "$f" -ne 0 ]; then
