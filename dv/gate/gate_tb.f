@@ -5,6 +5,7 @@
 dv/macro/fakeregfile_64x64.v
 dv/macro/fakeram7_256x32.v
 dv/tb/model/ous_model_pkg.sv
+dv/tb/targets/ous_instant_pkg.sv
 dv/tb/ous_sys_if.sv
 dv/tb/ous_adc_if.sv
 dv/tb/ous_gate_if.sv
