@@ -190,11 +190,6 @@ module ous_acq_cordic #(
 
       wire signed [CW-1:0] x_a = up_a ? x_a_up : x_a_down;
       wire signed [CW-1:0] y_a = up_a ? y_a_up : y_a_down;
-      wire [AW-1:0] z_a = up_a ? prev_z + ous_acq_atan(
-          2 * stage
-      ) : prev_z - ous_acq_atan(
-          2 * stage
-      );
 
       // Second iteration
       wire up_b = ~y_a[CW-1];
@@ -243,11 +238,19 @@ module ous_acq_cordic #(
 
       wire signed [CW-1:0] x_b = up_b ? x_b_up : x_b_down;
       wire signed [CW-1:0] y_b = up_b ? y_b_up : y_b_down;
-      wire [AW-1:0] z_b = up_b ? z_a + ous_acq_atan(
-          2 * stage + 1
-      ) : z_a - ous_acq_atan(
-          2 * stage + 1
-      );
+
+      // Angle of the pair. Both steps are constants, so the four sums come
+      // from prev_z at once and the late sign of y_a only selects one. A
+      // shared add-subtract would put that sign in front of the adder.
+      wire [AW-1:0] atan_a = ous_acq_atan(2 * stage);
+      wire [AW-1:0] atan_b = ous_acq_atan(2 * stage + 1);
+      wire [AW-1:0] z_up_up = prev_z + (atan_a + atan_b);
+      wire [AW-1:0] z_up_down = prev_z + (atan_a - atan_b);
+      wire [AW-1:0] z_down_up = prev_z - (atan_a - atan_b);
+      wire [AW-1:0] z_down_down = prev_z - (atan_a + atan_b);
+      wire [AW-1:0] z_then_up = up_a ? z_up_up : z_down_up;
+      wire [AW-1:0] z_then_down = up_a ? z_up_down : z_down_down;
+      wire [AW-1:0] z_b = up_b ? z_then_up : z_then_down;
 
       reg valid;
       reg signed [CW-1:0] x;
