@@ -114,15 +114,6 @@ proof                              equal to its RTL with the checker's control
                                    synchronizer's output register and gives no
                                    answer, also on the synchronizer and two
                                    registers straight from synthesis.
-``make synth`` under the current   Not run again. The constraints now give the
-constraints                        reset input its delays too and leave the
-                                   recovery and removal of the synchronized
-                                   reset out before placement, so the synthesis
-                                   figures of the timing page are from the
-                                   earlier constraints. The synthesis inside
-                                   ``make pnr`` estimated -14 ps on ``ous_1r``
-                                   and -102 ps on ``ous_2r`` (see the timing
-                                   page), and both layouts meet the clock.
 Murphi models of the protocol      Not written. The block's main job is not a
                                    coherence or link protocol.
 ================================== ============================================
@@ -204,6 +195,25 @@ Weaknesses
   the zones below OSR 1.94. The harness shortens the window to 96 bauds
   in those zones, which widens their acquisition bounds. The other zones
   keep 112 bauds.
+- The NCO writes its own carry and sign trees (``carry_out`` and
+  ``sign_of`` in ``ous_nco``), which repeat the prefix tree of
+  ``ous_prefix_add``. It also works out some carries and signs again beside
+  the adders that produce them, registers the hand-off's jump candidates in
+  every cycle although only a hand-off beat reads them, and keeps an
+  adjustment with the beat length added back for its checker alone. These
+  were written for the one-cycle recurrence and have not been folded into
+  the shared adder or trimmed, and no synthesis run has shown whether the
+  duplicates are needed for timing.
+- The Booth recoding of the two-reader acquisition stage
+  (``ous_acq_joint``) is a copy of the one in ``ous_jeq``. A fix to one
+  must be made in both.
+- ``OUS_PHASE_GUARD`` is left in the include file for the testbench's
+  open-loop reference alone, and the NCO takes the whole 32-bit zone word
+  FREQ_LIM though it reads 17 bits of it.
+- ACQ_STEP [30:29] is written from the NCO's cycle of the hand-off beat
+  without a register between the NCO and the register file, so that path
+  crosses the hierarchy from the NCO's last select. The layout times it
+  (``make pnr``).
 - The ous_2r target harness writes the channel's reader offsets into the
   zone exactly and designs the joint taps from the known reader amplitudes.
   Nothing in the block estimates them, so the figures assume software

@@ -3,26 +3,32 @@ Timing
 
 Both tops meet their 3.0 ns clock at the ASAP7 slow corner after synthesis.
 The figures on this page come from one run of ``make synth`` on the
-full-size designs of both tops, with the constraints of ``syn/ous.sdc``,
-which leave a fifth of the cycle to the logic outside the ports and take
-60 ps of clock uncertainty. The run leaves its reports in ``synth/ous_1r``
-and ``synth/ous_2r`` under the build folder. No endpoint of either top has
-negative slack.
-
-The run was made after the carry-propagate adds of acquisition and the loop
-filter became instances of one adder module (``ous_prefix_add``) and stage
-J of acquisition moved into a module of its own (``ous_acq_joint``). It
-gave exactly the cell and register counts, slacks and worst paths that this
-page listed before the change, in both tops and in every unit.
+full-size designs of both tops, on the design with the NCO that places
+every adjustment within its beat, the frequency limit and the shared
+prefix adder, with the constraints of ``syn/ous.sdc`` that layout uses
+(minimum and maximum delays on every port, 60 ps of clock uncertainty, data
+pins only before placement). The run leaves its reports in
+``synth/ous_1r`` and ``synth/ous_2r`` under the build folder. No endpoint
+of either top has negative slack.
 
 ===================== ================================ ================================
 result                ``ous_1r``                       ``ous_2r``
 ===================== ================================ ================================
-worst slack           +111 ps (timing detector, S3)    +86 ps (acquisition, CORDIC)
+worst slack           +6 ps (acquisition, CORDIC       +64 ps (acquisition, rate
+                      input)                           estimate)
 total negative slack  0                                0
-cells                 112,828 (17,684 registers)       215,926 (28,950 registers)
-cell area             18,451 um^2                      33,413 um^2
+cells                 112,592 (18,193 registers)       215,154 (29,511 registers)
+cell area             18,606 um^2                      33,618 um^2
 ===================== ================================ ================================
+
+The first run with these constraints missed by 14 ps in ``ous_2r``, in
+the angle of the lag CORDIC. Its two iterations a stage let the sign of
+the first iteration's ``y`` steer a shared add-subtract of the angle. The
+angle of a stage pair is now one of four constant sums of the previous
+angle, formed at once, which the two signs select, and the miss became
++64 ps. A synthesis estimate of a path near zero moves by some tens of
+picoseconds between builds, so the slack of ``ous_1r`` is thin there.
+The layout figures below are the sign-off.
 
 These are synthesis figures, so wire loads and buffering are estimates.
 The layout figures follow under `Layout`_. ``ous_2r`` is a little
@@ -57,42 +63,43 @@ figures come from the per-unit reports ``timing_<unit>.rpt`` that
 ``make synth`` writes beside ``timing.rpt``, which include the two LMS
 modules on their own.
 
-=============== =================================== ========================================== ====
-unit            start                               end                                        ps
-=============== =================================== ========================================== ====
-``ous_ctl``     ``u_itp.u_nco.itp_phase[0]``        ``u_regs.ctl_rdata_q[30]``                 312
-``ous_fe``      ``fe_gain_digits[0]``               ``fe_data[56]``                            546
-``ous_fse``     ``fse_hist_s1[17]``                 ``g_lane[2].u_lane.fse_pair_s2[150]``      614
-``ous_fse_lms`` ``fse_lms_mu_s1[2]``                ``fse_lms_x_neg_s2[14]``                   925
-``ous_acq``     ``u_cordic_lag.g_stage[0].x[3]``    ``u_cordic_lag.g_stage[1].z[15]``          149
-``ous_lad``     ``u_fse.g_lane[2].u_lane.fse_y[9]`` ``g_stage[0].g_data.data[29]``             2490
-``ous_itp``     ``u_nco.itp_phase[1]``              ``u_nco.itp_cnt_s1[1]``                    337
-``ous_tl``      ``u_ted.tl_tap_sum_s2[16]``         ``u_ted.tl_sum_s3[23]``                    111
-``ous_tl_lms``  ``u_itp.u_seq.itp_sf[3]``           ``tl_err_neg_s1[2]``                       933
-``ous_sm``      ``u_tl.tl_sf[3]``                   ``sm_close_s1``                            735
-``ous_pck``     input ``axis_tready``               ``u_fifo.u_side_ram.g_flop.rd_data_q[15]`` 1311
-=============== =================================== ========================================== ====
+=============== =============================================== ===================================== ====
+unit            start                                           end                                   ps
+=============== =============================================== ===================================== ====
+``ous_ctl``     ``u_itp.u_nco.itp_phase[1]``                    ``u_regs.ctl_rdata_q[30]``            284
+``ous_fe``      ``fe_gain_digits[16]``                          ``fe_data[11]``                       658
+``ous_fse``     ``fse_hist_s1[73]``                             ``g_lane[4].u_lane.fse_pair_s2[112]`` 553
+``ous_fse_lms`` ``fse_lms_mu_s1[2]``                            ``fse_lms_x_neg_s2[12]``              835
+``ous_acq``     ``u_block.bk_d_re[39]``                         ``u_cordic_lag.acq_y_s0[19]``         6
+``ous_lad``     ``g_reader[0].u_fse.g_lane[6].u_lane.fse_y[9]`` ``g_stage[0].g_data.data[69]``        2488
+``ous_itp``     ``u_nco.itp_phase[1]``                          ``u_nco.itp_cnt_s1[2]``               353
+``ous_tl``      ``u_ted.tl_tap_sum_s2[167]``                    ``u_ted.tl_sum_s3[24]``               160
+``ous_tl_lms``  ``u_itp.u_seq.itp_sf[0]``                       ``tl_err_neg_s1[0]``                  719
+``ous_sm``      ``u_tl.tl_sf[3]``                               ``sm_close_s1``                       700
+``ous_pck``     input ``axis_tready``                           ``u_fifo.pck_bypass_side_q[16]``      1102
+=============== =============================================== ===================================== ====
 
 In ``ous_2r`` the per-unit reports give these worst endpoints. The
 interpolator row covers the NCO and both banks. The front-end and
-equalizer rows cover both readers, and the reader of each name is given.
+equalizer rows cover both readers, and the reader of each name is in its
+path.
 
-=============== ================================== ============================================== ====
-unit            start                              end                                            ps
-=============== ================================== ============================================== ====
-``ous_ctl``     ``u_itp.u_nco.itp_phase[5]``       ``u_regs.ctl_rdata_q[29]``                     351
-``ous_fe``      reader 0, ``fe_gain_digits[0]``    reader 0, ``fe_data[0]``                       688
-``ous_fse``     reader 1, ``fse_cur_s1[2]``        reader 1, ``g_lane[1].u_lane.fse_pair_s2[17]`` 769
-``ous_fse_lms`` reader 0, ``fse_lms_flip``         reader 0, ``fse_lms_acc[126]``                 986
-``ous_acq``     ``u_cordic_lag.g_stage[2].x[7]``   ``u_cordic_lag.g_stage[3].z[15]``              86
-``ous_lad``     reader 0, ``fse_y[9]`` of lane 3   ``g_stage[0].g_data.data[39]``                 2490
-``ous_itp``     reader 1, ``g_offset.offset_q[6]`` reader 1, lane 4, ``u_farrow.itp_c3_s2[11]``   185
-``ous_jeq``     ``jeq_digits_q[14]``               ``jeq_part_s1[262]``                           696
-``ous_tl``      ``u_ted.tl_tap_sum_s2[16]``        ``u_ted.tl_sum_s3[22]``                        97
-``ous_tl_lms``  ``g_joint.u_jeq.jeq_sf[3]``        ``tl_err_neg_s1[0]``                           980
-``ous_sm``      ``u_tl.tl_sf[3]``                  ``sm_close_s1``                                562
-``ous_pck``     input ``axis_tready``              ``u_fifo.pck_bypass_side_q[16]``               1038
-=============== ================================== ============================================== ====
+=============== =============================================== ======================================================= ====
+unit            start                                           end                                                     ps
+=============== =============================================== ======================================================= ====
+``ous_ctl``     input ``apb_paddr[7]``                          ``u_regs.ctl_rdata_q[18]``                              422
+``ous_fe``      ``fe_gain_digits[16]``                          ``fe_data[51]``                                         583
+``ous_fse``     ``fse_hist_s1[113]``                            ``g_lane[6].u_lane.fse_pair_s2[74]``                    514
+``ous_fse_lms`` ``fse_lms_flip``                                ``fse_lms_acc[0]``                                      604
+``ous_acq``     ``u_est.est_rate_mul[2][21]``                   ``u_est.est_rate_us[29]``                               64
+``ous_lad``     ``g_reader[1].u_fse.g_lane[0].u_lane.fse_y[9]`` ``g_stage[0].g_data.data[89]``                          2481
+``ous_itp``     ``u_nco.itp_lane_s1[1]``                        ``g_reader[0].u_bank.g_lane[0].u_farrow.itp_c2_s2[13]`` 362
+``ous_jeq``     ``jeq_digits_q[5]``                             ``jeq_part_s2[166]``                                    575
+``ous_tl``      ``u_ted.tl_tap_sum_s2[17]``                     ``u_ted.tl_sum_s3[23]``                                 127
+``ous_tl_lms``  ``g_joint.u_jeq.jeq_sf[3]``                     ``tl_err_neg_s1[2]``                                    846
+``ous_sm``      ``u_tl.tl_sf[3]``                               ``sm_close_s1``                                         626
+``ous_pck``     input ``axis_tready``                           ``u_fifo.pck_bypass_side_q[16]``                        1020
+=============== =============================================== ======================================================= ====
 
 Acquisition
 -----------
