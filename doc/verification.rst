@@ -168,6 +168,15 @@ make target          what runs                      checks
 ``mutants``          one-line RTL faults            each must make its test fail
 ==================== ============================== =================================================
 
+``make ci`` runs the CI targets side by side (scripts/run_checks.sh), half
+as many at once as the machine has cores, because most of them run two
+simulators of their own, and starts the longest first. It prints each
+target's wall time and verdict and one closing count. A target fails on a
+non-zero exit, on a failing count, and on a count of nothing run. From a
+clean clone with an empty HOME, ``.ci/run`` passed 619 checks in 7.5
+minutes of wall time (44 minutes of CPU time) on 8 cores while a layout ran
+beside it. On 2 cores the same work takes about half an hour.
+
 RAM macros
 ----------
 
