@@ -22,10 +22,12 @@ TOOL_VERSIONS = $(SIM_BIN) --version; $(ELAB_BIN) --version; $(PNR_BIN) -version
 PNR_BIN := laypnr
 PNR_CORES ?= 6
 pnr_run = PNR_BIN=$(PNR_BIN) NUM_CORES=$(PNR_CORES) tools/pnr.sh $(1) $(2) $(3)
+PNR_TOOL_FILES := tools/pnr.sh tools/synth.sh tools/synth.tcl
 
 # Equivalence of the routed netlist to the RTL: $(call eqcheck_run,TOP,WORK_DIR)
 EQ_BIN := eqcheck
 eqcheck_run = NUM_CORES=$(PNR_CORES) tools/eqcheck.sh $(1) $(2)
+EQ_TOOL_FILES := tools/eqcheck.sh
 
 # Gate-level simulation of a netlist on cell models, zero delay with paths
 # and timing checks off: $(call gate_sim_run,FILELIST,NETLIST,CELLS,TOP,SEED,EXTRA)
