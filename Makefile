@@ -53,8 +53,7 @@ synth:
 # goes to pnr/results.rst under the build folder.
 PNR_TOPS ?= $(TOPS)
 PNR_DIR := $(BUILD)/pnr
-PNR_INPUTS := $(wildcard rtl/*.v rtl/*.f rtl/include/*) syn/ous.sdc $(wildcard pnr/*) \
-	tools/pnr.sh tools/synth.sh tools/synth.tcl
+PNR_INPUTS := $(wildcard rtl/*.v rtl/*.f rtl/include/*) syn/ous.sdc $(wildcard pnr/*) $(PNR_TOOL_FILES)
 
 .PHONY: pnr
 pnr: $(foreach top,$(PNR_TOPS),$(PNR_DIR)/$(top)/equivalent.ok)
@@ -67,7 +66,7 @@ $(PNR_DIR)/%/layout.ok: $(PNR_INPUTS)
 	$(call pnr_run,$*,pnr/config.mk,$(PNR_DIR)/$*)
 	touch $@
 
-$(PNR_DIR)/%/equivalent.ok: $(PNR_DIR)/%/layout.ok tools/eqcheck.sh
+$(PNR_DIR)/%/equivalent.ok: $(PNR_DIR)/%/layout.ok $(EQ_TOOL_FILES)
 	$(call eqcheck_run,$*,$(PNR_DIR)/$*)
 	touch $@
 
