@@ -24,9 +24,9 @@ PNR_CORES ?= 6
 pnr_run = PNR_BIN=$(PNR_BIN) NUM_CORES=$(PNR_CORES) tools/pnr.sh $(1) $(2) $(3)
 PNR_TOOL_FILES := tools/pnr.sh tools/synth.sh tools/synth.tcl
 
-# Equivalence of the routed netlist to the RTL: $(call eqcheck_run,TOP,WORK_DIR)
+# Equivalence of the routed netlist to the RTL: $(call equiv_run,TOP,WORK_DIR)
 EQ_BIN := eqcheck
-eqcheck_run = NUM_CORES=$(PNR_CORES) tools/eqcheck.sh $(1) $(2)
+equiv_run = NUM_CORES=$(PNR_CORES) tools/eqcheck.sh $(1) $(2)
 EQ_TOOL_FILES := tools/eqcheck.sh
 
 # Gate-level simulation of a netlist on cell models, zero delay with paths
