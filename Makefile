@@ -67,7 +67,7 @@ $(PNR_DIR)/%/layout.ok: $(PNR_INPUTS)
 	touch $@
 
 $(PNR_DIR)/%/equivalent.ok: $(PNR_DIR)/%/layout.ok $(EQ_TOOL_FILES)
-	$(call eqcheck_run,$*,$(PNR_DIR)/$*)
+	$(call equiv_run,$*,$(PNR_DIR)/$*)
 	touch $@
 
 .PRECIOUS: $(PNR_DIR)/%/layout.ok
