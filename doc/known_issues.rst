@@ -122,8 +122,8 @@ Weaknesses
 ----------
 
 - The 60 ps clock uncertainty of the constraints counts for hold as well
-  as setup, so the layouts of ``make pnr`` carry 32,023 (``ous_1r``) and
-  50,704 (``ous_2r``) hold buffers, about a fifth of their standard cells.
+  as setup, so the layouts of ``make pnr`` carry 31,880 (``ous_1r``) and
+  52,219 (``ous_2r``) hold buffers, about a fifth of their standard cells.
   The hold repair during clock tree synthesis stops at the flow's buffer
   limit, and the repair after global routing finishes the job. A smaller
   hold uncertainty of its own, without the jitter share, would save most

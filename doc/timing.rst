@@ -223,35 +223,36 @@ the negative slacks, so 0 means that no endpoint fails.
 ============================== ================== ==================
 result                         ``ous_1r``         ``ous_2r``
 ============================== ================== ==================
-nets routed                    166,663 of 166,663 316,758 of 316,758
+nets routed                    170,397 of 170,397 323,736 of 323,736
 router DRC violations          0                  0
-setup slack, WC (worst, total) +527.1 ps, 0.0 ps  +259.0 ps, 0.0 ps
-hold slack, WC (worst, total)  +24.4 ps, 0.0 ps   +26.9 ps, 0.0 ps
-setup slack, BC (worst, total) +1495.8 ps, 0.0 ps +1380.7 ps, 0.0 ps
-hold slack, BC (worst, total)  +5.4 ps, 0.0 ps    +2.1 ps, 0.0 ps
-standard cells, taps included  152,334            282,779
+setup slack, WC (worst, total) +383.1 ps, 0.0 ps  +422.4 ps, 0.0 ps
+hold slack, WC (worst, total)  +39.0 ps, 0.0 ps   +43.6 ps, 0.0 ps
+setup slack, BC (worst, total) +1433.6 ps, 0.0 ps +1460.5 ps, 0.0 ps
+hold slack, BC (worst, total)  +6.0 ps, 0.0 ps    +0.4 ps, 0.0 ps
+standard cells, taps included  155,215            289,071
 macros                         5                  5
-cell and macro area            21,536 um^2        38,853 um^2
-core area                      40,060 um^2        73,397 um^2
-utilization                    54 %               53 %
+cell and macro area            22,097 um^2        39,584 um^2
+core area                      41,357 um^2        74,690 um^2
+utilization                    53 %               53 %
 ============================== ================== ==================
 
 Both tops go through whole, so no unit is laid out on its own. The flow
-took 8 minutes for ``ous_1r`` and 17 to 18 for ``ous_2r`` on six threads, not
-counting synthesis. The standard cells
+took 4 minutes for ``ous_1r`` and 5 for ``ous_2r`` on six threads, not
+counting synthesis, and the whole of ``make pnr``, synthesis and
+equivalence included, 18 minutes beside a CI run. The standard cells
 count the tap, tie, clock tree, repair and hold cells the flow adds to the
-netlist (108,904 and 211,521 cells after synthesis), and the five macros
+netlist (112,592 and 215,154 cells after synthesis), and the five macros
 are the four ``fakeram7_256x32`` of the zone table and the
 ``fakeregfile_64x64`` of the output FIFO. Both routed netlists are proved
 equal to their RTL.
 
-The synthesis run inside ``make pnr`` estimated the clock missed by 14 ps
-in ``ous_1r``, from ``u_tl.u_ted.tl_sum_s3[28]`` to
-``u_tl.u_filter.tl_loop_adj[0]``, and by 102 ps in ``ous_2r``, from
-``u_acq.u_block.bk_pa_q_s5[1]`` to ``u_acq.u_block.bk_prod_s6[1][30]``.
-Its estimate takes the clock as ideal and the wires by fan-out. Both paths
-meet the clock after layout, where the worst setup slack at the slow corner
-is the one in the table.
+The synthesis run inside ``make pnr`` gives the same netlists and
+estimates as ``make synth`` above (+6 ps and +64 ps). Its estimate takes
+the clock as ideal and the wires by fan-out, and the routed design has
+more margin at the slow corner, as the table shows. An earlier layout
+flow, on the design before the CORDIC change and the final NCO, had
+estimated misses of 14 ps (``ous_1r``) and 102 ps (``ous_2r``) in
+synthesis and met the clock after layout as well.
 
 Both tops use the same 3.0 ns clock and port delays as synthesis. The
 constraints give every port a minimum and a maximum delay: a fifth of the
@@ -269,8 +270,9 @@ Hold is the tight side, at the fast corner. The clock tree takes about
 250 ps to reach a register there (400 ps at the slow corner), against 50 ps
 of minimum input delay, and the 60 ps clock uncertainty counts for hold as
 well as setup. So short register-to-register paths need added delay, and
-the flow adds 32,023 hold buffers to ``ous_1r`` and 50,704 to ``ous_2r``.
-The repair aims at 10 ps of hold slack on the estimated wires
+the flow adds 31,880 hold buffers to ``ous_1r`` and 52,219 to ``ous_2r``.
+The fast-corner hold slack of ``ous_2r`` is the thinnest figure of the
+layout (+0.4 ps). The repair aims at 10 ps of hold slack on the estimated wires
 (``HOLD_SLACK_MARGIN``), because the extracted wires of the routed design
 can take some of it back. Our first ``ous_2r`` layout, with the repair
 aimed at 0 ps, missed hold at the fast corner by 0.1 ps (from

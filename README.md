@@ -10,6 +10,8 @@ sync-mark stamp gives the baud index and the NCO phase of the mark in
 1/64-sample steps. It ships as `ous_1r` for one reader and `ous_2r` for two
 readers that share one NCO and are combined by a joint equalizer.
 
+Release 1.0.
+
 ```
                                +-> ous_acq (preamble phase and frequency) --+
                                |                                            v
@@ -38,13 +40,18 @@ readers that share one NCO and are combined by a joint equalizer.
   phasors of the 2T preamble, lag products for the frequency, a pipelined
   CORDIC, and a hand-off at a fixed baud with a step estimate and a
   zero-phase jump. Failures (deadline, small magnitude, sector end) raise
-  ACQ_FAIL and mark the sector bad. Each sector's estimate can be read back.
+  ACQ_FAIL and mark the sector bad. Each sector's estimate, and whether the
+  hand-off skipped or repeated a preamble baud, can be read back.
 - NCO with a 24-bit step and a 25-bit phase, and 8 cubic Farrow
-  interpolators with a 6-bit fractional phase, 0 to 7 bauds a cycle.
+  interpolators with a 6-bit fractional phase, 0 to 7 bauds a cycle. Every
+  loop adjustment is placed whole within the beat it reaches or the next
+  one: an adjustment that moves an instant before the next beat gives its
+  own beat one more instant, so nothing waits in a carry.
 - Look-ahead DFE slicer on a programmable 3-tap target, Mueller-Muller
-  detector as a select-and-add, PI loop filter with three gears. The loop
-  from interpolator output back to the NCO takes 5 cycles in `ous_1r` and
-  8 in `ous_2r`, NCO to NCO 9 and 12.
+  detector as a select-and-add, PI loop filter with three gears, and a
+  per-zone frequency limit around the step at the start of tracking, with
+  its own status bit. The loop from interpolator output back to the NCO
+  takes 5 cycles in `ous_1r` and 8 in `ous_2r`, NCO to NCO 9 and 12.
 - `ous_2r`: per-reader phase offsets of up to 2 samples either way in
   1/64-sample steps, both banks driven by one NCO, the 2x5-tap joint
   equalizer at baud rate, acquisition on both readers through the joint
@@ -62,57 +69,68 @@ readers that share one NCO and are combined by a joint equalizer.
 | folder | contents |
 | --- | --- |
 | `rtl/` | Verilog-2005 RTL, `ous_1r.f` and `ous_2r.f` file lists, include files in `rtl/include/` |
-| `dv/` | testbench, reference models, unit testbenches, bound checkers (`dv/sva/`), mutation table |
-| `formal/` | proof of the packer at 4 lanes |
-| `doc/` | interface and datapath specification, unit notes, design review, verification, timing, results, known issues |
+| `dv/` | testbench, reference models, unit testbenches, bound checkers and cover modules (`dv/sva/`), RAM macro models (`dv/macro/`), gate-level benches (`dv/gate/`), mutation table |
+| `formal/` | proofs of the packer at 4 lanes, the NCO's coast invariant, the zone banks and staging, and the output FIFO |
+| `doc/` | interface and datapath specification, unit notes, design review, verification, timing and layout, results, known issues |
 | `sw/` | C register header `ous_regs.h` |
 | `syn/` | timing constraints |
+| `pnr/` | layout settings for the OpenROAD flow scripts and their hooks |
 | `tools/` | the team's simulator, synthesis, router and equivalence commands (see `tools/README.rst`) |
-| `scripts/` | CI summary, mutant draw, run and proof, coverage summary, the generator of the Farrow power table |
+| `scripts/` | CI summary, mutant draw, run and proof, coverage summary, layout report, the generator of the Farrow power table |
 
 ## Running
 
 `make ci` is the test command. It runs lint and the synthesis read-through
-on both tops, the model self-test, the unit tests, the packer proof, the
-top-level tests of both tops, the reduced target sets, line and branch
-coverage, and the mutants, and ends with one `N passed, N failed` line.
-`.ci/run` takes each open tool from PATH or installs it from Debian's
-packages or PyPI, installs the Python packages of
-`dv/model/requirements.txt` when they are missing, checks the team's tools
-with `tools/check.sh`, and calls it. It stops before the checks only when
-something it needs cannot be installed (slang, SymbiYosys and the Yosys
-slang front end have no package in the registries CI reaches).
+on both tops, the model self-test, the unit tests, the proofs, the
+top-level tests of both tops (also on the RAM macro models), the reduced
+target sets, line, branch and cover-point coverage of both tops, and the
+mutants, side by side within the machine's cores, and ends with the wall
+time of each stage and one `N passed, N failed` line. `.ci/run` takes each
+open tool from PATH or installs it from Debian's packages or PyPI, installs
+the Python packages of `dv/model/requirements.txt` when they are missing,
+checks the team's tools with `tools/check.sh`, and calls it. It stops
+before the checks only when something it needs cannot be installed
+(slang, SymbiYosys and the Yosys slang front end have no package in the
+registries CI reaches).
 
 Single targets include `make lint`, `make elab`, `make test-top`,
-`make test-top-2r`, `make test-acq`, `make test-itp`, `make test-pck`,
-`make test-model`, `make formal-pck`, `make targets`, `make targets-2r`,
-`make coverage` and `make mutants`. Outside CI: `make synth` (both tops),
-`make targets-full` and `make targets-2r-full` (2,000 sectors each),
-`make targets-lms`, `make study-bounds`, `make study-loop`, `make study-ppm`
-and `make study-wordlength`.
+`make test-top-2r`, `make test-top-macro`, `make test-acq`, `make test-itp`,
+`make test-pck`, `make test-model`, `make formal`, `make targets`,
+`make targets-2r`, `make coverage` and `make mutants`. Outside CI:
+`make synth` (both tops), `make pnr` (layout and equivalence of both tops),
+`make gate` (gate-level runs of `ous_1r`), `make targets-full` and
+`make targets-2r-full` (2,000 sectors each), `make targets-lms`,
+`make study-bias`, `make study-slips`, `make study-bounds`,
+`make study-loop`, `make study-ppm` and `make study-wordlength`.
 
 ## Measured results
 
 | result | figure | make target |
 | --- | --- | --- |
-| synthesis at 3.0 ns, ASAP7 slow corner | no negative slack on either top; `ous_1r` 109,134 cells, worst +189 ps; `ous_2r` 212,120 cells, worst +50 ps | `make synth` |
+| synthesis at 3.0 ns, ASAP7 slow corner | no negative slack on either top; `ous_1r` 112,592 cells, worst +6 ps; `ous_2r` 215,154 cells, worst +64 ps | `make synth` |
+| layout of both tops, whole | every net routed (170,397 and 323,736); no router DRC violation; no negative setup or hold slack at the slow (WC) or fast (BC) corner: worst setup +383 ps and +422 ps at WC, worst hold +6.0 ps and +0.4 ps at BC | `make pnr` |
+| routed netlists against the RTL | proved equal on both tops, macros at their pins | `make pnr` |
+| gate-level runs of the synthesized `ous_1r` | two top-level tests pass, and every control output is known when reset ends from X | `make gate` |
 | interpolator output to NCO, NCO to NCO | 5 and 9 cycles (`ous_1r`), 8 and 12 (`ous_2r`), measured at the top level | `make test-top`, `make test-top-2r` (`loop_latency`) |
-| RTL against the Python copy of the datapath, `ous_1r` | bit-exact in every sector, acquisition registers and baud instants included | `make targets`, `make targets-full` |
-| acquisition phase error at baud 120 within 4% T (target 99% of sectors) | 55.8% of 2,000 sectors, missed; the Cramer-Rao bound is 0.042 to 0.056 T | `make targets-full`, `make study-bounds` |
-| acquisition frequency error within 100 ppm (target 99%) | 11.5% of sectors, median 493 ppm, missed; the bound is 583 to 787 ppm | `make targets-full` |
-| tracking RMS timing error (target 0.03 T) | median 0.061 T without a slip, missed | `make targets-full` |
-| cycle slips (target none) | in 547 of 2,000 sectors, missed | `make targets-full` |
-| output SNR within 0.5 dB of the floating-point model | 1,254 of 2,000 sectors, missed | `make targets-full` |
-| sync index exact | 1,789 of 2,000 sectors | `make targets-full` |
-| `ous_2r` against the Python copy, 2,000 sectors | bit-exact in every sector; with acquisition and LMS on, bit-exact in the 12 sectors of the reduced set | `make targets-2r-full`, `make targets-2r-acq` |
-| `ous_2r` gain of two readers over one | 1.64 dB mean (model 1.89 dB), acquisition bypass | `make targets-2r-full` |
-| RTL line and branch coverage points by the `ous_1r` top-level tests | 93.8% and 98.0% | `make coverage` |
-| mutants | 24 of 30 killed, 4 proved equivalent, 2 waived as equivalent at the ports | `make mutants` |
+| NCO placement rule | every loop adjustment and hand-off jump takes full effect by the end of the beat after it, and each baud's instant equals the model's, at steps 8/7 (clamped), 65/56, 8/6, 8/5, 2, 8/3 and 3.75 | `make test-top` (`nco_steps`, `nco_handoff`), `make test-itp` |
+| RTL against the Python copy of the datapath | bit-exact in every sector of both tops, acquisition registers and baud instants included: 2,000 of 2,000 (`ous_1r`) and 2,000 of 2,000 (`ous_2r`, acquisition in front) | `make targets-full`, `make targets-2r-full TGT2_BYPASS=0` |
+| acquisition phase error at baud 120 within 4% T (target 99% of sectors) | 56.7% (`ous_1r`), 66.5% (`ous_2r`), missed; the Cramer-Rao bound is 0.042 to 0.056 T | `make targets-full`, `make targets-2r-full TGT2_BYPASS=0`, `make study-bounds` |
+| acquisition frequency error within 100 ppm (target 99%) | 11.5%, median 493 ppm (`ous_1r`), 14.0% (`ous_2r`), missed; the bound is 583 to 787 ppm | as above |
+| tracking RMS timing error (target 0.03 T) | median 0.061 T without a slip, met in 2 of 2,000 (`ous_1r`); 0.043 T, met in 87 (`ous_2r`); missed | as above |
+| cycle slips (target none) | in 537 of 2,000 sectors (`ous_1r`) and 80 (`ous_2r`), missed; none with the written bits as decisions | as above, `make study-slips SLIP_SECTORS=2000` |
+| output SNR within 0.5 dB of the floating-point model | 1,260 of 2,000 (`ous_1r`), 1,820 (`ous_2r`), missed | as above |
+| sync index exact | 1,791 of 2,000 (`ous_1r`), 1,941 (`ous_2r`), missed | as above |
+| sync fractional phase within 1/32 T | 615 of 2,000 (`ous_1r`), 854 (`ous_2r`), missed | as above |
+| `ous_2r` gain of two readers over reader 0 alone | 2.79 dB mean (model 1.89 dB) | `make targets-2r-full TGT2_BYPASS=0` |
+| frequency limit at 2,000 ppm of the step, first 500 sectors | slips 427 without it, 413 with it | `make targets-full TGT_FULL_SECTORS=500 TGT_FLIM=2000` |
+| RTL line and branch coverage points | 99.1% and 97.7% (`ous_1r`), 99.0% and 98.0% (`ous_2r`), every cover point of the test plan hit | `make coverage` |
+| proofs | 9 of 9 pass: the packer's 5 tasks, the coast invariant, the zone banks, the staging and the output FIFO | `make formal` |
+| mutants | 30 rows: 23 killed, 5 proved equivalent, 2 waived as equivalent at the ports | `make mutants` |
+| CI | 619 checks passed in 7.5 minutes on 8 cores, from a clean clone | `make ci` |
 
-All target figures are at the requirements' 16 dB input SNR. The
-`ous_1r` figures come from a run with acquisition in front and LMS off,
-and the `ous_2r` figures from a run in acquisition
-bypass. The loop gains are the target harness's programming, described
-with the study that chose them in `doc/results.rst`. Layout (`make pnr`),
-equivalence of the routed netlist and the gate-level test have not been
-run. Known issues are listed in `doc/known_issues.rst`.
+All target figures are at the requirements' 16 dB input SNR, with
+acquisition in front and LMS off. The loop gains and the acquisition
+window are the target harness's programming, described with the studies
+that chose them in `doc/results.rst`. Both tops go through layout whole,
+not unit by unit. Known issues, every missed target with its best figure
+among them, are listed in `doc/known_issues.rst`.
