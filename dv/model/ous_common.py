@@ -514,3 +514,13 @@ def read_dump(path):
 def dump_files(folder):
     names = [n for n in os.listdir(folder) if n.startswith("sector_") and n.endswith(".txt")]
     return [os.path.join(folder, n) for n in sorted(names, key=lambda n: int(n[7:-4]))]
+
+
+def expected_dumps(folder, expect):
+    """The sector dumps of a folder, or None with an error printed when there
+    are none or not the expected count (0 expects any count)."""
+    paths = dump_files(folder)
+    if not paths or (expect and len(paths) != expect):
+        print("error: %d sector dumps in %s, expected %d" % (len(paths), folder, expect))
+        return None
+    return paths

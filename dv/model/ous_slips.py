@@ -141,9 +141,8 @@ def main():
     args = parser.parse_args()
     with open(args.designs) as handle:
         designs = json.load(handle)
-    paths = oc.dump_files(args.dumps)
-    if not paths or (args.expect and len(paths) != args.expect):
-        print("error: %d sector dumps in %s, expected %d" % (len(paths), args.dumps, args.expect))
+    paths = oc.expected_dumps(args.dumps, args.expect)
+    if paths is None:
         return 1
     with ProcessPoolExecutor(max(1, args.jobs)) as pool:
         outcomes = list(pool.map(_job, [(p, designs) for p in paths], chunksize=4))
