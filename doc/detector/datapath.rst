@@ -1,0 +1,330 @@
+Detector datapath specification
+===============================
+
+The soft detector ``ous_det`` runs a max-log-MAP (min-sum) detector with
+pattern-dependent noise prediction on a 16-state trellis. It cuts each
+sector into windows of 128 bauds, gives each window to one of six engines,
+and each engine runs a backward and then a forward recursion over its
+window, two bauds a cycle. This page fixes every number format, rounding,
+saturation, window rule and latency, so that a bit-true model can be
+written from it alone. Ports, framing and registers are in the detector's
+interface specification (interface.rst in this folder).
+
+Conventions
+-----------
+
+Arithmetic is on two's-complement integers. ``x >>> k`` is an arithmetic
+right shift. ``round_k(x) = (x + 2^(k-1)) >>> k`` for ``k > 0`` rounds half
+up, and ``round_0(x) = x``. ``ssat_n(x)`` clamps ``x`` to the symmetric
+range ``[-(2^(n-1) - 1), 2^(n-1) - 1]`` and ``usat_n(x)`` to
+``[0, 2^n - 1]``. Every width named here is a localparam in
+``ous_det_defs.vh``. The widths below are the values in that file today.
+The word-length study on the detector's results page chooses them, so the
+RTL and both models take them from the named parameters and never from a
+literal.
+
+========================= ====== ==============================================
+localparam                value  meaning
+========================= ====== ==============================================
+OUS_DET_Z_W               8      input sample ``z``
+OUS_DET_TAP_W             8      whitening taps ``w0``, ``w1``, ``w2``
+OUS_DET_F_W               18     whitened sample ``f``
+OUS_DET_MEAN_W            16     branch mean ``m``
+OUS_DET_LAMBDA_W          8      class bias ``lambda``
+OUS_DET_E_W               6      error after shift and saturation
+OUS_DET_BM_W              8      branch metric
+OUS_DET_SM_W              12     state metric, modulo 2^OUS_DET_SM_W
+OUS_DET_LLR_W             8      delivered LLR
+========================= ====== ==============================================
+
+``OUS_DET_SM_W`` must be at least ``OUS_DET_BM_W + 4`` for the bounds
+below to hold. The engine's bound checker asserts it.
+
+Trellis
+-------
+
+Bits ``a_k`` are 0 or 1, and bit 1 is the positive NRZ level. The state
+before baud ``k`` holds the four bits before it and is numbered
+
+    s_k = 8 a_(k-1) + 4 a_(k-2) + 2 a_(k-3) + a_(k-4)
+
+The branch at baud ``k`` adds ``a_k`` and is numbered by its five-bit
+pattern
+
+    b = 16 a_k + s_k
+
+so it leaves state ``b mod 16`` and enters state ``b >> 1``. Its class is
+``c = b >> 2 = 4 a_k + 2 a_(k-1) + a_(k-2)``. Each state has two incoming
+and two outgoing branches. For example branch 21 (``a_k = 1``, state 5,
+bits 1 0 1 0 1 from ``a_k`` back to ``a_(k-4)``) enters state 10 and has
+class 5.
+
+Branch metric
+-------------
+
+The sector's samples are ``z_0 .. z_(N-1)``, 8-bit two's complement as the
+stream carries them. A profile (interface specification) gives for each
+class ``c`` the taps ``w0_c``, ``w1_c``, ``w2_c``, the bias ``lambda_c`` and
+for each branch ``b`` the mean ``m_b``, with two shifts ``SHIFT_E`` and
+``SHIFT_LLR``. For baud ``k`` of a sector:
+
+    f_c(k)  = w0_c z_k + w1_c z_(k-1) + w2_c z_(k-2)              (OUS_DET_F_W bits, exact)
+    e_b(k)  = ssat_E( round_SHIFT_E( f_(b>>2)(k) - m_b ) )          (E = OUS_DET_E_W)
+    BM_k(b) = usat_BM( e_b(k)^2 + lambda_(b>>2) )                   (BM = OUS_DET_BM_W)
+
+``f`` is exact (three 8 by 8 products and two adds fit 18 bits), and the
+difference ``f - m`` is exact in 19 bits. So only eight whitened samples are
+formed per baud, and the 32 metrics share them. ``BM_MAX = 2^OUS_DET_BM_W -
+1`` is the largest metric.
+
+Three cases have every branch metric of the baud equal to 0:
+
+- bauds 0 and 1 of a sector, whose whitened sample would reach samples
+  before the sector;
+- the pad baud ``N`` of a sector with an odd ``N`` (Windows);
+- every baud of a sector whose profile is not valid (interface
+  specification), which therefore gives raw LLRs of 0.
+
+A baud with metrics 0 carries no channel information. Bauds 0 and 1 still
+get useful LLRs through the later bauds whose samples they reach through
+the target, and a sector from the front end begins with its preamble, so
+nothing of value is lost.
+
+Recursions
+----------
+
+The forward and backward state metrics are
+
+    alpha_(k+1)(s') = min over b with b >> 1 = s'   of alpha_k(b mod 16) + BM_k(b)
+    beta_k(s)       = min over b with b mod 16 = s  of BM_k(b) + beta_(k+1)(b >> 1)
+
+and the raw LLR of baud ``k`` is
+
+    T_k(b)  = alpha_k(b mod 16) + BM_k(b) + beta_(k+1)(b >> 1)
+    L_k     = min over b < 16 of T_k(b)  -  min over b >= 16 of T_k(b)
+
+A positive ``L_k`` means the paths with ``a_k = 1`` are the cheaper, so the
+hard decision is ``d_k = 1`` when ``L_k > 0`` and 0 otherwise (a tie
+decides 0). Only values are taken from the minimums, never which branch won,
+so no tie-breaking rule is needed anywhere.
+
+The hardware steps two bauds at a time (radix 4). The step from ``alpha_k``
+to ``alpha_(k+2)`` takes, for each state, the minimum over its four
+two-baud predecessors of ``alpha_k + BM_k + BM_(k+1)``, which is exactly the
+result of two radix-2 steps, and the backward step is the mirror image. A
+model may therefore run radix-2 steps in plain integers.
+
+Modulo state metrics
+~~~~~~~~~~~~~~~~~~~~
+
+The hardware holds every state metric modulo ``2^OUS_DET_SM_W`` and never
+subtracts a normalization term. Any state is reached from any other in four
+bauds, and metrics are never negative, so at every baud the spread of a
+recursion's metrics is at most ``4 BM_MAX``. The candidates that one
+radix-4 compare sees differ by at most ``6 BM_MAX < 2^(OUS_DET_SM_W - 1)``,
+so comparing them by the sign of their ``OUS_DET_SM_W``-bit difference
+gives the true order. With ``OUS_DET_BM_W = 8`` the bound is 1,530 against
+2,048.
+
+The LLR unit first takes each metric relative to that of state 0,
+
+    a'(s) = (alpha_k(s) - alpha_k(0)) mod 2^SM, read as signed
+    b'(s) = (beta_(k+1)(s) - beta_(k+1)(0)) mod 2^SM, read as signed
+
+which is exact because ``|a'|, |b'| <= 4 BM_MAX < 2^(SM-1)``. It then forms
+``T'(b) = a'(b mod 16) + BM_k(b) + b'(b >> 1)`` in ``OUS_DET_SM_W + 1``
+bits. ``T'`` lies in ``[-8 BM_MAX, 9 BM_MAX]`` and differs from ``T`` by the
+same constant for every branch, so ``L_k`` is unchanged. Any two ``T`` of
+one baud differ by at most ``9 BM_MAX`` (2,295 with 8-bit metrics), so
+``L_k`` fits ``OUS_DET_SM_W + 1`` bits. A bit-true model may run the whole
+detector in unbounded integers and will agree with the hardware exactly.
+
+Delivered LLR
+~~~~~~~~~~~~~
+
+The delivered LLR keeps the sign of ``L_k`` and shifts its magnitude, which
+truncates toward zero and keeps the output symmetric:
+
+    llr_k = sign(L_k) * min( |L_k| >> SHIFT_LLR , 2^(OUS_DET_LLR_W-1) - 1 )
+
+so it lies in ``[-127, 127]`` and -128 never occurs. The baud counts as
+saturated when ``|L_k| >> SHIFT_LLR`` exceeds 127. A sector's saturated
+count is the number of its delivered bauds that saturated (the pad baud is
+never counted).
+
+Windows
+-------
+
+A sector of ``N`` bauds is cut into windows of ``W = 128`` bauds
+(``OUS_DET_WIN``) from baud 0: window ``j`` covers ``[s, s + L)`` with
+``s = 128 j`` and ``L = min(128, N - s)``. An empty sector has no window.
+When ``N`` is odd the sector is extended to ``Np = N + 1`` bauds by the pad
+baud ``N``, whose metrics are 0, so that every radix-4 step covers two bauds
+and the backward recursion starts on an even baud. The pad's LLR is never
+delivered. ``Lp`` is ``L`` plus 1 for the last window of an odd sector and
+``L`` otherwise.
+
+With ``D = 32`` (``OUS_DET_WARM``), window ``j``:
+
+- runs its backward recursion from ``beta_eb = 0`` for all states, with
+  ``eb = min(Np, s + W + D)``, down to ``beta_(s+2)``, and keeps
+  ``beta_k`` for the even ``k`` in ``[s + 2, s + Lp]``;
+- runs its forward recursion from ``alpha_fs = 0`` for all states, with
+  ``fs = max(0, s - D)``, up to ``alpha_(s+Lp-2)``;
+- delivers ``llr_k`` and ``d_k`` for ``k`` in ``[s, s + L)``.
+
+The backward warm-up is ``eb - s - Lp`` bauds (0 to 32) and the forward
+warm-up ``s - fs`` bauds (0 or 32). The first window of a sector has no
+forward warm-up, and the last window has no backward warm-up, so at a
+sector's edges the recursions start from all-equal metrics, and nothing
+passes from one sector to the next. The samples a window needs are bauds
+``[fs - 2, eb)`` of its sector, that is beats ``16 j - 5`` to
+``16 j + 19`` at most (25 beats, and fewer at the sector's edges).
+
+For example a sector of 301 bauds has three windows and ``Np = 302``.
+Window 0 runs beta from 160 down to 2 and alpha from 0. Window 1 runs beta
+from 288 and alpha from 96. Window 2 has ``L = 45`` and ``Lp = 46``, runs
+beta from 302 (the pad baud 301 has metrics 0) and alpha from 224, and
+delivers bauds 256 to 300.
+
+Radix-4 steps of a window:
+
+============================ =================================================
+recursion                    steps
+============================ =================================================
+backward, warm-up and kept   ``(eb - s - 2) / 2``, of which the last
+                             ``Lp / 2 - 1`` give kept values; ``beta_(s+Lp)``
+                             is the first kept value (the start value when
+                             ``eb = s + Lp``)
+forward                      ``(s + Lp - 2 - fs) / 2``
+LLR pairs                    ``Lp / 2``, pair ``(k, k + 1)`` for even ``k``
+============================ =================================================
+
+LLR pairs
+~~~~~~~~~
+
+The forward recursion gives ``alpha`` at even bauds and the LIFO holds
+``beta`` at even bauds, so the LLR unit forms the odd ones itself. For the
+pair ``(k, k + 1)`` it takes ``alpha_k``, ``BM_k``, ``BM_(k+1)`` and
+``beta_(k+2)``, forms ``alpha_(k+1)`` by one radix-2 forward step and
+``beta_(k+1)`` by one radix-2 backward step, and then ``L_k`` from
+``alpha_k``, ``BM_k``, ``beta_(k+1)`` and ``L_(k+1)`` from ``alpha_(k+1)``,
+``BM_(k+1)``, ``beta_(k+2)``. The radix-2 intermediates are held modulo
+``2^SM`` like every metric and obey the same spread bound.
+
+Engines
+-------
+
+There are six engines (``OUS_DET_ENGINES``). Each has one backward unit,
+one forward unit, one LLR unit, branch-metric units for two bauds a cycle
+in each direction, a sample buffer of two halves, the beta LIFO and an
+output buffer. An engine holds at most two windows, one in each half of its
+sample buffer.
+
+Dispatch
+~~~~~~~~
+
+A window is opened on an engine by the first beat of its sector that it
+needs (beat ``16 j - 5`` or the sector's first beat), and closed by its
+last needed beat (beat ``16 j + 19``) or by the sector's TLAST beat,
+whichever comes first. An engine can take a window when one half of its
+sample buffer is free and it holds no open window. The window goes to the
+lowest-numbered engine that can take it. A window whose history beats
+(``16 j - 5`` to ``16 j - 1``) were captured but whose own first beat never
+comes, because the sector ended, is cancelled: its half is freed and it
+leaves no trace. At one beat a cycle the rule deals the windows out to the
+engines in turn.
+
+Inside an engine the windows go through the backward unit, the forward
+unit and the output buffer in the order they were opened. Each stage waits
+for the next:
+
+- the backward pass of a window starts when the window is closed, its
+  profile set is loaded, the backward unit is free, and the forward pass of
+  the window before it on the same engine has read its first LIFO entry;
+- the forward pass of a window starts when the forward unit is free, the
+  output buffer has room for the whole window, and the window's backward
+  pass is close enough to its end that the first beta the forward pass
+  reads is written before it (Engine schedule);
+- a sample buffer half is freed when the forward pass has read the
+  window's last samples.
+
+An output-ready stall therefore stops the engines window by window and
+then the input, and nothing overflows or is reordered.
+
+Beta LIFO
+~~~~~~~~~
+
+The LIFO holds 64 entries of 16 metrics (``OUS_DET_WIN / 2`` by
+``16 OUS_DET_SM_W`` bits) in one 1R1W RAM behind the wrapper. Successive
+windows on an engine alternate the address direction. A window in the up
+direction writes its ``t``-th kept beta (``t = 0`` for ``beta_(s+Lp)``) at
+address ``t``, and its forward pass reads them back from ``Lp / 2 - 1`` down
+to 0. A window in the down direction writes at ``63 - t`` and reads from
+``64 - Lp / 2`` up to 63. The backward pass of the next window writes from
+the far end while the forward pass of the window before it reads toward the
+near end. Because the next window writes only after that forward pass has
+made its first read, and both then move one entry a cycle, every write
+lands on an entry that has already been read, whatever the two windows'
+lengths.
+
+Engine schedule
+~~~~~~~~~~~~~~~
+
+The cycle counts of an engine's pipeline are localparams:
+
+======================== ===== ==============================================
+localparam               value from, to
+======================== ===== ==============================================
+OUS_DET_LAT_BM           5     step issued, its branch metrics at the ACS
+OUS_DET_LAT_LLR          4     forward step's alpha registered, its two
+                               LLRs written into the output buffer
+======================== ===== ==============================================
+
+A recursion issues one radix-4 step a cycle, from its start cycle, with no
+bubble inside a window. Step ``i`` (from 0) issued in cycle ``t + i`` has its
+metrics registered at the end of cycle ``t + i + OUS_DET_LAT_BM``. The
+forward pass starts ``OUS_DET_LAT_BM + 1`` cycles of margin after the
+backward pass's last kept beta is written, less its own warm-up, so with a
+32-baud forward warm-up it overlaps the last 16 steps of the backward pass.
+
+At one beat a cycle with window ``j``'s own first beat accepted in cycle 0,
+its last needed beat is accepted in cycle 19 and the schedule is:
+
+============================================= ===============================
+work                                          cycles
+============================================= ===============================
+window opened (history beats)                 -5
+backward pass issues its 79 steps             21 to 99
+forward pass issues its 79 steps              85 to 163
+LLRs written to the output buffer             about 106 to 173
+sample buffer half freed                      about 164
+same half needed by window ``j + 12``         187
+============================================= ===============================
+
+The exact cycles follow from the input unit's and the engine's pipeline
+depths in the units page.
+
+Latency and throughput
+----------------------
+
+With the output ready, the detector takes one input beat a cycle without a
+stall for any run of sectors whose lengths are at least the no-stall bound
+below, and for any single sector after an idle input. The latency from a
+sector's TLAST input beat to its TLAST output beat is set by its last two
+windows, because the window before the last one ends its backward pass at
+the sector's end too when the last window has 32 bauds or fewer. The exact
+figures, in cycles from the cycle the TLAST beat is accepted to the cycle
+the TLAST output beat is first valid, are given in the table below with the
+make target that measures them.
+
+======================================= =======================================
+case                                    latency
+======================================= =======================================
+set by the detector's pipelines          stated after the engine is built
+======================================= =======================================
+
+The no-stall bound and the cost of a profile switch are stated in the same
+way. The requirement is a latency of at most 200 cycles for any sector with
+the output ready, and one input beat a cycle for sectors of two windows or
+more.
