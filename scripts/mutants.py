@@ -268,6 +268,12 @@ def run(args):
     if args.ids:
         wanted = set(args.ids.split(","))
         rows = [row for row in rows if row["id"] in wanted]
+    if args.units:
+        units = set(args.units.split(","))
+        rows = [row for row in rows if row["unit"] in units]
+    if not rows:
+        print("mutants: no row selected")
+        return 1
     root = os.getcwd()
     work = os.path.join(root, "build", "mutants")
     os.makedirs(work, exist_ok=True)
@@ -464,13 +470,16 @@ def prove_qualified(row, module, work, gate_file, valid, start="", undefined="")
 
 
 def main():
+    global TABLE
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default=TABLE, help="mutant table, one for each block")
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--seed", default="ouessant")
     draw_parser.add_argument("unit", nargs="+", help="UNIT[+UNIT..]:COUNT:MAKE_TARGET")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ids", default="")
+    run_parser.add_argument("--units", default="", help="only the rows of these units, comma separated")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=0, help="rows at once, half the cores by default")
     find_parser = sub.add_parser("find")
@@ -483,6 +492,7 @@ def main():
     prove_parser.add_argument("--start", default="", help="OUTPUT:BIT[:CLEAR_BIT] after which the undefined outputs count")
     prove_parser.add_argument("--undefined", default="", help="outputs left undefined until the start bit")
     args = parser.parse_args()
+    TABLE = args.table
     if args.command == "prove":
         return prove(args)
     if args.command == "draw":
