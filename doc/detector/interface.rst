@@ -211,7 +211,8 @@ reset, [23:20] profile (the sector's TDEST), [24] input bad flag.
 
 SET_STATUS fields, for set ``i`` in [16i+15:16i]: [3:0] profile held,
 [4] loaded, [5] loading, [15:8] sectors that use the set and have not yet
-been written into the output FIFO.
+been written into the output FIFO. A set keeps its profile and its loaded
+bit until its next copy begins, whatever commits and invalidations come.
 
 Profiles
 --------
@@ -255,10 +256,12 @@ the set it uses. When the first beat of a sector is accepted, its TDEST
 2. Otherwise, if a set holds profile ``p`` and no commit of ``p`` has come
    since that set's copy began, the sector shares that set.
 3. Otherwise the sector needs a new copy. It takes the set that the most
-   recent sector with a valid profile did not use, and its first beat waits
-   in the input unit until no sector in flight uses that set,
+   recent sector with a valid profile did not use (set 0 for the first one
+   after reset), and its first beat waits in the input unit until no sector
+   in flight uses that set,
    that is until every sector that used it has been written into the output
-   FIFO. The loader then copies the live bank of ``p`` into the set.
+   FIFO, and until the loader is idle or in the last cycle of a copy. The
+   loader then copies the live bank of ``p`` into the set.
 
 The copy starts in the cycle after the first beat leaves the input unit
 and takes
@@ -286,6 +289,8 @@ commit of ``p`` while a set holds ``p``     the set keeps its copy for the
 PROF_INVAL of ``p`` while sectors use it    they finish on their set; later
                                             sectors on ``p`` are
                                             invalid-profile sectors
+PROF_INVAL of ``p`` and a first beat        the beat chooses as if the write
+selecting ``p`` in the same cycle           had not come
 APB access and a copy                       the access waits for the copy
 two sectors in a row on one profile         the second shares the set, with
                                             no copy

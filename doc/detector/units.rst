@@ -60,7 +60,8 @@ ctl_sec_grant       in  1    the first beat may issue (combinational)
 ctl_sec_set         in  1    set the sector uses (combinational)
 ctl_sec_zero        in  1    the profile is not valid (combinational)
 in_sec_take         out 1    the first beat issues (combinational)
-in_frame_err        out 1    a malformed beat was issued
+in_frame_err        out 1    a malformed beat was issued (high in the
+                             cycle after it issues)
 ord_valid           out 1    order FIFO not empty
 ord_data            out 36   head entry (below)
 out_ord_pop         in  1    output unit takes the head entry
@@ -115,12 +116,14 @@ in_sec_req,         in  1, 4 sector request (combinational)
 in_sec_prof
 ctl_sec_grant       out 1    combinational from registers and the request:
                              profile invalid, or a set shared, or the set
-                             to load is free
+                             to load is free and the loader idle or in its
+                             last cycle
 ctl_sec_set         out 1    set to use (combinational)
 ctl_sec_zero        out 1    profile not valid (combinational)
 in_sec_take         in  1    the first beat issues; a copy starts in the
                              next cycle when one is needed
-in_frame_err        in  1    STATUS.FRAME_ERR event
+in_frame_err        in  1    STATUS.FRAME_ERR event, one cycle after the
+                             beat issues
 ctl_set_data        out 2x800 active set i, word w in [800i+32w+31:800i+32w]
 ctl_set_ready       out 2    set i holds a finished copy
 out_sec_done        in  1    a TLAST beat is written into the output FIFO
@@ -133,7 +136,9 @@ out_sec_set
 A copy that starts in cycle ``c`` reads RAM rows in cycles ``c`` to
 ``c + 6`` and writes set words in ``c + 1`` to ``c + 7``, so
 ``ctl_set_ready`` of the set rises in cycle ``c + 8``. No APB access
-completes in cycles ``c`` to ``c + 7``.
+completes in cycles ``c`` to ``c + 7``. An access that waits for the copy
+completes in ``c + 8`` at the earliest, a profile-table read included,
+because its RAM read is issued in ``c + 7``.
 
 Engine
 ------
