@@ -133,3 +133,6 @@ test: test-top-macro test-top-macro-2r
 
 # Gate-level simulation of the synthesized ous_1r, outside CI
 include dv/gate/gate.mk
+
+# Soft detector
+include dv/det/unit/ctl/ctl.mk

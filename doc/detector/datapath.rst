@@ -44,12 +44,12 @@ Trellis
 -------
 
 Bits ``a_k`` are 0 or 1, and bit 1 is the positive NRZ level. The state
-before baud ``k`` holds the four bits before it and is numbered
+before baud ``k`` holds the four bits before it and is numbered::
 
     s_k = 8 a_(k-1) + 4 a_(k-2) + 2 a_(k-3) + a_(k-4)
 
 The branch at baud ``k`` adds ``a_k`` and is numbered by its five-bit
-pattern
+pattern::
 
     b = 16 a_k + s_k
 
@@ -66,7 +66,7 @@ The sector's samples are ``z_0 .. z_(N-1)``, 8-bit two's complement as the
 stream carries them. A profile (interface specification) gives for each
 class ``c`` the taps ``w0_c``, ``w1_c``, ``w2_c``, the bias ``lambda_c`` and
 for each branch ``b`` the mean ``m_b``, with two shifts ``SHIFT_E`` and
-``SHIFT_LLR``. For baud ``k`` of a sector:
+``SHIFT_LLR``. For baud ``k`` of a sector::
 
     f_c(k)  = w0_c z_k + w1_c z_(k-1) + w2_c z_(k-2)              (OUS_DET_F_W bits, exact)
     e_b(k)  = ssat_E( round_SHIFT_E( f_(b>>2)(k) - m_b ) )          (E = OUS_DET_E_W)
@@ -93,12 +93,12 @@ nothing of value is lost.
 Recursions
 ----------
 
-The forward and backward state metrics are
+The forward and backward state metrics are::
 
     alpha_(k+1)(s') = min over b with b >> 1 = s'   of alpha_k(b mod 16) + BM_k(b)
     beta_k(s)       = min over b with b mod 16 = s  of BM_k(b) + beta_(k+1)(b >> 1)
 
-and the raw LLR of baud ``k`` is
+and the raw LLR of baud ``k`` is::
 
     T_k(b)  = alpha_k(b mod 16) + BM_k(b) + beta_(k+1)(b >> 1)
     L_k     = min over b < 16 of T_k(b)  -  min over b >= 16 of T_k(b)
@@ -126,7 +126,7 @@ so comparing them by the sign of their ``OUS_DET_SM_W``-bit difference
 gives the true order. With ``OUS_DET_BM_W = 8`` the bound is 1,530 against
 2,048.
 
-The LLR unit first takes each metric relative to that of state 0,
+The LLR unit first takes each metric relative to that of state 0::
 
     a'(s) = (alpha_k(s) - alpha_k(0)) mod 2^SM, read as signed
     b'(s) = (beta_(k+1)(s) - beta_(k+1)(0)) mod 2^SM, read as signed
@@ -143,7 +143,7 @@ Delivered LLR
 ~~~~~~~~~~~~~
 
 The delivered LLR keeps the sign of ``L_k`` and shifts its magnitude, which
-truncates toward zero and keeps the output symmetric:
+truncates toward zero and keeps the output symmetric::
 
     llr_k = sign(L_k) * min( |L_k| >> SHIFT_LLR , 2^(OUS_DET_LLR_W-1) - 1 )
 

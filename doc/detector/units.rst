@@ -81,24 +81,24 @@ Order FIFO entry (``OUS_DET_ORDER_DEPTH`` entries), pushed when a beat that
 starts a window (``b mod 16 = 0``, with at least one baud) or a TLAST beat
 is issued, one entry a cycle at most:
 
-======== ==== ================================================================
-field    bits meaning
-======== ==== ================================================================
-win      0    the entry carries a window
-engine   3:1  the window's engine
-end      4    the entry carries a sector end; a window in the same entry
-              comes first
-tail     8:5  bauds on the TLAST beat, 0 to 8
-in_bad   9    input bad flag
-frame    10   frame error in the sector
-zero     11   invalid profile
-first    12   first sector after reset
+======== ===== ===============================================================
+field    bits  meaning
+======== ===== ===============================================================
+win      0     the entry carries a window
+engine   3:1   the window's engine
+end      4     the entry carries a sector end; a window in the same entry
+               comes first
+tail     8:5   bauds on the TLAST beat, 0 to 8
+in_bad   9     input bad flag
+frame    10    frame error in the sector
+zero     11    invalid profile
+first    12    first sector after reset
 prof     16:13 TDEST of the sector
-set      17   set of the sector
+set      17    set of the sector
 count    33:18 baud count modulo 2^16
-set_use  34   the sector holds a set (valid profile)
-rsvd     35   0
-======== ==== ================================================================
+set_use  34    the sector holds a set (valid profile)
+rsvd     35    0
+======== ===== ===============================================================
 
 Control unit
 ------------
@@ -124,7 +124,7 @@ in_sec_take         in  1    the first beat issues; a copy starts in the
                              next cycle when one is needed
 in_frame_err        in  1    STATUS.FRAME_ERR event, one cycle after the
                              beat issues
-ctl_set_data        out 2x800 active set i, word w in [800i+32w+31:800i+32w]
+ctl_set_data        out 1600 active set i, word w in [800i+32w+31:800i+32w]
 ctl_set_ready       out 2    set i holds a finished copy
 out_sec_done        in  1    a TLAST beat is written into the output FIFO
 out_sec_info        in  32   its SECTOR_INFO value
