@@ -73,5 +73,5 @@ localparam integer OUS_DET_PROF_WORD_SHIFT = 24;
 localparam integer OUS_DET_LOAD_CYCLES = 8;
 
 // Pipeline latencies in cycles
-localparam integer OUS_DET_LAT_BM = 5;
+localparam integer OUS_DET_LAT_BM = 3;
 localparam integer OUS_DET_LAT_LLR = 4;
