@@ -224,9 +224,11 @@ module ous_det_eng_seq (
       (seq_hand_q == {WAIT_W{1'b0}}) && (seq_fwd_left_q == {SLOT_W{1'b0}}) && !ob_valid;
 
   // Step counts of a starting window: Lp / 2 kept betas and LLR pairs,
-  // span / 2 backward steps, Lp / 2 plus the warm-up forward steps
-  assign seq_bwd_lp = {1'b0, seq_len_q[bh]} + {{OUS_DET_LEN_W{1'b0}}, seq_pad_q[bh]};
-  assign seq_fwd_lp = {1'b0, seq_len_q[fh]} + {{OUS_DET_LEN_W{1'b0}}, seq_pad_q[fh]};
+  // span / 2 backward steps, Lp / 2 plus the warm-up forward steps. The pad
+  // baud ends the backward pass of the window before the last one too when
+  // the last is short, but only the last window delivers up to it.
+  assign seq_bwd_lp = {1'b0, seq_len_q[bh]} + {{OUS_DET_LEN_W{1'b0}}, seq_pad_q[bh] && seq_last_q[bh]};
+  assign seq_fwd_lp = {1'b0, seq_len_q[fh]} + {{OUS_DET_LEN_W{1'b0}}, seq_pad_q[fh] && seq_last_q[fh]};
   assign seq_bwd_new_count = seq_bwd_lp[COUNT_W:1];
   assign seq_fwd_new_count = seq_fwd_lp[COUNT_W:1];
   assign seq_bwd_slots = {1'b0, seq_span_q[bh][OUS_DET_SPAN_W-1:1]};
@@ -260,7 +262,7 @@ module ous_det_eng_seq (
   assign seq_fwd_cnt = seq_fwd_start ? seq_fwd_new_count : seq_fwd_count_q;
   assign seq_fwd_edge = seq_fwd_start ? seq_first_q[fh] : seq_fwd_edge_q;
   assign seq_fwd_blank = seq_fwd_start ? seq_zero_q[fh] : seq_fwd_blank_q;
-  assign seq_fwd_pad = seq_fwd_start ? seq_pad_q[fh] : seq_fwd_pad_q;
+  assign seq_fwd_pad = seq_fwd_start ? seq_pad_q[fh] && seq_last_q[fh] : seq_fwd_pad_q;
   assign seq_fwd_last_slot = (seq_fwd_after == {SLOT_W{1'b0}});
 
   assign seq_fwd_half = seq_fwd_start ? fh : seq_fwd_half_q;
