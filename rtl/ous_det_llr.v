@@ -1,9 +1,10 @@
 // LLR unit of an engine, two LLRs a cycle in baud order. For the pair (k, k+1)
-// the first stage forms alpha(k+1) and beta(k+1) by one radix-2 step each,
-// takes the four metric sets relative to their state 0, and adds up the
-// branch sums T' of both bauds. The next two stages find the minimum over the
-// branches of each bit value, and the last one shifts the magnitude of their
-// difference, saturates it symmetrically and takes the hard decision.
+// the first stage forms alpha(k+1) and beta(k+1) by one radix-2 step each and
+// takes the four metric sets relative to their state 0. The second stage adds
+// up the branch sums T' of both bauds and starts the minimum over the branches
+// of each bit value, the third ends it and takes the difference, and the last
+// one shifts the magnitude, saturates it symmetrically and takes the hard
+// decision.
 module ous_det_llr (
     clk,
     rst_n,
@@ -73,7 +74,12 @@ module ous_det_llr (
   reg  [                    3:1] llr_keep_hi_q;
 
   // Datapath registers
-  reg  [            T_BUS_W-1:0] llr_t_s1;
+  reg  [           SM_BUS_W-1:0] llr_alpha_rel_s1;
+  reg  [           SM_BUS_W-1:0] llr_alpha_next_rel_s1;
+  reg  [           SM_BUS_W-1:0] llr_beta_next_rel_s1;
+  reg  [           SM_BUS_W-1:0] llr_beta_rel_s1;
+  reg  [           BM_BUS_W-1:0] llr_bm_lo_s1;
+  reg  [           BM_BUS_W-1:0] llr_bm_hi_s1;
   reg  [         PART_BUS_W-1:0] llr_part_s2;
   reg  [BAUDS*OUS_DET_RAW_W-1:0] llr_raw_s3;
 
@@ -153,17 +159,30 @@ module ous_det_llr (
       assign llr_beta_rel[OUS_DET_SM_W*state+:OUS_DET_SM_W] =
           llr_beta[OUS_DET_SM_W*state+:OUS_DET_SM_W] - llr_beta[OUS_DET_SM_W-1:0];
     end
+  endgenerate
 
-    // Branch sums T' of baud k (alpha k, beta k+1) and k+1 (alpha k+1, beta k+2)
+  always @(posedge clk) begin
+    llr_alpha_rel_s1      <= llr_alpha_rel;
+    llr_alpha_next_rel_s1 <= llr_alpha_next_rel;
+    llr_beta_next_rel_s1  <= llr_beta_next_rel;
+    llr_beta_rel_s1       <= llr_beta_rel;
+    llr_bm_lo_s1          <= llr_bm_lo;
+    llr_bm_hi_s1          <= llr_bm_hi;
+  end
+
+  // Stage 2: branch sums T' of baud k (alpha k, beta k+1) and k+1 (alpha k+1,
+  // beta k+2), then each group of 16 branches (one bit value of one baud)
+  // down to four partial minimums
+  generate
     for (branch = 0; branch < OUS_DET_BRANCHES; branch = branch + 1) begin : g_branch
       localparam integer LEAVE = branch % OUS_DET_STATES;
       localparam integer ENTER = branch / 2;
-      wire [OUS_DET_SM_W-1:0] a_lo = llr_alpha_rel[OUS_DET_SM_W*LEAVE+:OUS_DET_SM_W];
-      wire [OUS_DET_SM_W-1:0] b_lo = llr_beta_next_rel[OUS_DET_SM_W*ENTER+:OUS_DET_SM_W];
-      wire [OUS_DET_SM_W-1:0] a_hi = llr_alpha_next_rel[OUS_DET_SM_W*LEAVE+:OUS_DET_SM_W];
-      wire [OUS_DET_SM_W-1:0] b_hi = llr_beta_rel[OUS_DET_SM_W*ENTER+:OUS_DET_SM_W];
-      wire [OUS_DET_BM_W-1:0] m_lo = llr_bm_lo[OUS_DET_BM_W*branch+:OUS_DET_BM_W];
-      wire [OUS_DET_BM_W-1:0] m_hi = llr_bm_hi[OUS_DET_BM_W*branch+:OUS_DET_BM_W];
+      wire [OUS_DET_SM_W-1:0] a_lo = llr_alpha_rel_s1[OUS_DET_SM_W*LEAVE+:OUS_DET_SM_W];
+      wire [OUS_DET_SM_W-1:0] b_lo = llr_beta_next_rel_s1[OUS_DET_SM_W*ENTER+:OUS_DET_SM_W];
+      wire [OUS_DET_SM_W-1:0] a_hi = llr_alpha_next_rel_s1[OUS_DET_SM_W*LEAVE+:OUS_DET_SM_W];
+      wire [OUS_DET_SM_W-1:0] b_hi = llr_beta_rel_s1[OUS_DET_SM_W*ENTER+:OUS_DET_SM_W];
+      wire [OUS_DET_BM_W-1:0] m_lo = llr_bm_lo_s1[OUS_DET_BM_W*branch+:OUS_DET_BM_W];
+      wire [OUS_DET_BM_W-1:0] m_hi = llr_bm_hi_s1[OUS_DET_BM_W*branch+:OUS_DET_BM_W];
       assign llr_t[OUS_DET_SUM_W*branch+:OUS_DET_SUM_W] =
           {a_lo[OUS_DET_SM_W-1], a_lo} + {b_lo[OUS_DET_SM_W-1], b_lo} +
           {{(OUS_DET_SUM_W - OUS_DET_BM_W) {1'b0}}, m_lo};
@@ -171,22 +190,14 @@ module ous_det_llr (
           {a_hi[OUS_DET_SM_W-1], a_hi} + {b_hi[OUS_DET_SM_W-1], b_hi} +
           {{(OUS_DET_SUM_W - OUS_DET_BM_W) {1'b0}}, m_hi};
     end
-  endgenerate
 
-  always @(posedge clk) begin
-    llr_t_s1 <= llr_t;
-  end
-
-  // Stage 2: each group of 16 branches (one bit value of one baud) down to
-  // four partial minimums
-  generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
       for (part = 0; part < PARTS; part = part + 1) begin : g_part
         localparam integer BASE = GROUP_BRANCHES * group + (GROUP_BRANCHES / PARTS) * part;
-        wire signed [OUS_DET_SUM_W-1:0] t0 = llr_t_s1[OUS_DET_SUM_W*BASE+:OUS_DET_SUM_W];
-        wire signed [OUS_DET_SUM_W-1:0] t1 = llr_t_s1[OUS_DET_SUM_W*(BASE+1)+:OUS_DET_SUM_W];
-        wire signed [OUS_DET_SUM_W-1:0] t2 = llr_t_s1[OUS_DET_SUM_W*(BASE+2)+:OUS_DET_SUM_W];
-        wire signed [OUS_DET_SUM_W-1:0] t3 = llr_t_s1[OUS_DET_SUM_W*(BASE+3)+:OUS_DET_SUM_W];
+        wire signed [OUS_DET_SUM_W-1:0] t0 = llr_t[OUS_DET_SUM_W*BASE+:OUS_DET_SUM_W];
+        wire signed [OUS_DET_SUM_W-1:0] t1 = llr_t[OUS_DET_SUM_W*(BASE+1)+:OUS_DET_SUM_W];
+        wire signed [OUS_DET_SUM_W-1:0] t2 = llr_t[OUS_DET_SUM_W*(BASE+2)+:OUS_DET_SUM_W];
+        wire signed [OUS_DET_SUM_W-1:0] t3 = llr_t[OUS_DET_SUM_W*(BASE+3)+:OUS_DET_SUM_W];
         wire signed [OUS_DET_SUM_W-1:0] m01 = (t1 < t0) ? t1 : t0;
         wire signed [OUS_DET_SUM_W-1:0] m23 = (t3 < t2) ? t3 : t2;
         assign llr_part[OUS_DET_SUM_W*(PARTS*group+part)+:OUS_DET_SUM_W] = (m23 < m01) ? m23 : m01;
