@@ -3,11 +3,12 @@
 // or successors (backward) and keeps the smallest. Metrics wrap modulo
 // 2^OUS_DET_SM_W, and the four candidates are ordered by the sign of their
 // pairwise differences, which is exact while their spread stays below half
-// the range. A step marked first starts from all-zero metrics.
+// the range. The metrics are cleared in the cycle before a step marked
+// first, so that step starts from all zeros with no gate in the loop.
 module ous_det_acs (
     clk,
     acs_valid,
-    acs_first,
+    acs_first_next,
     acs_sum,
     acs_prev
 );
@@ -24,7 +25,7 @@ module ous_det_acs (
 
   input wire clk;
   input wire acs_valid;
-  input wire acs_first;
+  input wire acs_first_next;
   input wire [SUM_BUS_W-1:0] acs_sum;
   output wire [SM_BUS_W-1:0] acs_prev;
 
@@ -34,7 +35,7 @@ module ous_det_acs (
   genvar state;
   genvar way;
 
-  assign acs_prev = acs_metric_q & {SM_BUS_W{!acs_first}};
+  assign acs_prev = acs_metric_q;
 
   // Candidates of each state. Path p runs from state p mod 16 to state p / 4.
   generate
@@ -77,7 +78,9 @@ module ous_det_acs (
   endgenerate
 
   always @(posedge clk) begin
-    if (acs_valid) begin
+    if (acs_first_next) begin
+      acs_metric_q <= {SM_BUS_W{1'b0}};
+    end else if (acs_valid) begin
       acs_metric_q <= acs_next;
     end
   end

@@ -2,20 +2,21 @@
 // first stage whitens the samples of both bauds with the taps of every class,
 // the second takes each branch's mean off, rounds, shifts and saturates, and
 // the third squares, adds the class bias and saturates. The last stage also
-// forms the 64 two-baud sums that the radix-4 ACS adds to its metrics. Each
+// forms the 64 two-baud sums that the radix-4 ACS adds to its metrics, and
+// the step due at the output in the next cycle is shown a cycle ahead. Each
 // stage takes its profile fields from the set its own step carries, so steps
 // of windows on different sets can follow each other.
 module ous_det_bmu (
     clk,
     rst_n,
     step_valid,
-    step_pair,
     step_zero,
     step_set,
     step_tag,
-    sbuf_data,
-    sbuf_prev,
+    sbuf_z,
     ctl_set_data,
+    bmu_valid_next,
+    bmu_tag_next,
     bmu_valid,
     bmu_tag,
     bmu_bm_lo,
@@ -29,9 +30,6 @@ module ous_det_bmu (
   parameter integer TAG_W = 1;
 
   localparam integer BAUDS = 2;
-  localparam integer BEAT_W = OUS_DET_LANES * OUS_DET_Z_W;
-  localparam integer PREV_W = OUS_DET_HIST * OUS_DET_Z_W;
-  localparam integer PAIR_W = OUS_DET_LANE_W - 1;
   localparam integer PROD_W = OUS_DET_TAP_W + OUS_DET_Z_W;
   localparam integer SHIFTED_W = OUS_DET_DIFF_W + 1;
   localparam integer PATHS = 2 * OUS_DET_BRANCHES;
@@ -63,16 +61,16 @@ module ous_det_bmu (
   input wire clk;
   input wire rst_n;
   input wire step_valid;
-  input wire [PAIR_W-1:0] step_pair;
   input wire [BAUDS-1:0] step_zero;
   input wire step_set;
   input wire [TAG_W-1:0] step_tag;
-  input wire [BEAT_W-1:0] sbuf_data;
-  input wire [PREV_W-1:0] sbuf_prev;
+  input wire [4*OUS_DET_Z_W-1:0] sbuf_z;
   // A profile also holds the LLR shift, which this unit does not use
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [OUS_DET_SETS*OUS_DET_PROF_BITS-1:0] ctl_set_data;
   /* verilator lint_on UNUSEDSIGNAL */
+  output wire bmu_valid_next;
+  output wire [TAG_W-1:0] bmu_tag_next;
   output reg bmu_valid;
   output reg [TAG_W-1:0] bmu_tag;
   output reg [BM_BUS_W-1:0] bmu_bm_lo;
@@ -81,7 +79,6 @@ module ous_det_bmu (
 
   // Step control along the stages
   reg                          bmu_valid_s1;
-  reg  [           PAIR_W-1:0] bmu_pair_s1;
   reg  [            BAUDS-1:0] bmu_zero_s1;
   reg                          bmu_set_s1;
   reg  [            TAG_W-1:0] bmu_tag_s1;
@@ -104,8 +101,6 @@ module ous_det_bmu (
   wire [OUS_DET_PROF_BITS-1:0] bmu_prof_s2;
   wire [OUS_DET_PROF_BITS-1:0] bmu_prof_s3;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [    BEAT_W+PREV_W-1:0] bmu_window;
-  wire [    4*OUS_DET_Z_W-1:0] bmu_z;
   wire [          F_BUS_W-1:0] bmu_f;
   wire [          E_BUS_W-1:0] bmu_e;
   wire [   BAUDS*BM_BUS_W-1:0] bmu_bm;
@@ -121,7 +116,6 @@ module ous_det_bmu (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bmu_valid_s1 <= 1'b0;
-      bmu_pair_s1  <= {PAIR_W{1'b0}};
       bmu_zero_s1  <= {BAUDS{1'b0}};
       bmu_set_s1   <= 1'b0;
       bmu_tag_s1   <= {TAG_W{1'b0}};
@@ -137,7 +131,6 @@ module ous_det_bmu (
       bmu_tag      <= {TAG_W{1'b0}};
     end else begin
       bmu_valid_s1 <= step_valid;
-      bmu_pair_s1  <= step_pair;
       bmu_zero_s1  <= step_zero;
       bmu_set_s1   <= step_set;
       bmu_tag_s1   <= step_tag;
@@ -159,15 +152,12 @@ module ous_det_bmu (
   assign bmu_prof_s2 = ctl_set_data[OUS_DET_PROF_BITS*bmu_set_s2+:OUS_DET_PROF_BITS];
   assign bmu_prof_s3 = ctl_set_data[OUS_DET_PROF_BITS*bmu_set_s3+:OUS_DET_PROF_BITS];
 
-  // Stage 1: samples z(k-2) to z(k+1) and whitening
-  assign bmu_window = {sbuf_data, sbuf_prev};
-  assign bmu_z = bmu_window[2*OUS_DET_Z_W*bmu_pair_s1+:4*OUS_DET_Z_W];
-
+  // Stage 1: whitening of z(k-2) to z(k+1)
   generate
     for (baud = 0; baud < BAUDS; baud = baud + 1) begin : g_whiten_baud
-      wire signed [OUS_DET_Z_W-1:0] z_now = bmu_z[OUS_DET_Z_W*(baud+2)+:OUS_DET_Z_W];
-      wire signed [OUS_DET_Z_W-1:0] z_one = bmu_z[OUS_DET_Z_W*(baud+1)+:OUS_DET_Z_W];
-      wire signed [OUS_DET_Z_W-1:0] z_two = bmu_z[OUS_DET_Z_W*baud+:OUS_DET_Z_W];
+      wire signed [OUS_DET_Z_W-1:0] z_now = sbuf_z[OUS_DET_Z_W*(baud+2)+:OUS_DET_Z_W];
+      wire signed [OUS_DET_Z_W-1:0] z_one = sbuf_z[OUS_DET_Z_W*(baud+1)+:OUS_DET_Z_W];
+      wire signed [OUS_DET_Z_W-1:0] z_two = sbuf_z[OUS_DET_Z_W*baud+:OUS_DET_Z_W];
       for (
           class_index = 0; class_index < OUS_DET_CLASSES; class_index = class_index + 1
       ) begin : g_class
@@ -251,6 +241,9 @@ module ous_det_bmu (
       assign bmu_path_sum[SUM_BM_W*path+:SUM_BM_W] = {1'b0, bm_first} + {1'b0, bm_second};
     end
   endgenerate
+
+  assign bmu_valid_next = bmu_valid_s3;
+  assign bmu_tag_next   = bmu_tag_s3;
 
   always @(posedge clk) begin
     bmu_bm_lo <= bmu_bm[BM_BUS_W-1:0];

@@ -41,7 +41,6 @@ module ous_det_eng (
 
   localparam integer BAUDS = 2;
   localparam integer BEAT_W = OUS_DET_LANES * OUS_DET_Z_W;
-  localparam integer PREV_W = OUS_DET_HIST * OUS_DET_Z_W;
   localparam integer PAIR_W = OUS_DET_LANE_W - 1;
   localparam integer POS_W = OUS_DET_BUF_AW + OUS_DET_LANE_W;
   localparam integer COUNT_W = OUS_DET_STEP_AW + 1;
@@ -135,13 +134,13 @@ module ous_det_eng (
   wire                              seq_ob_set;
 
   // Sample buffer reads
-  wire    [             BEAT_W-1:0] sbuf_bwd_data;
-  wire    [             PREV_W-1:0] sbuf_bwd_prev;
-  wire    [             BEAT_W-1:0] sbuf_fwd_data;
-  wire    [             PREV_W-1:0] sbuf_fwd_prev;
+  wire    [      4*OUS_DET_Z_W-1:0] sbuf_bwd_z;
+  wire    [      4*OUS_DET_Z_W-1:0] sbuf_fwd_z;
 
   // Backward branch metrics and recursion. The backward pass needs only the
   // two-baud sums, so its single-baud metrics are left to synthesis to remove.
+  wire                              bwd_bm_valid_next;
+  wire    [          BWD_TAG_W-1:0] bwd_bm_tag_next;
   wire                              bwd_bm_valid;
   wire    [          BWD_TAG_W-1:0] bwd_bm_tag;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -152,6 +151,8 @@ module ous_det_eng (
   wire    [           SM_BUS_W-1:0] bwd_beta;
 
   // Forward branch metrics and recursion
+  wire                              fwd_bm_valid_next;
+  wire    [          FWD_TAG_W-1:0] fwd_bm_tag_next;
   wire                              fwd_bm_valid;
   wire    [          FWD_TAG_W-1:0] fwd_bm_tag;
   wire    [           BM_BUS_W-1:0] fwd_bm_lo;
@@ -231,50 +232,50 @@ module ous_det_eng (
 
   // Sample buffer
   ous_det_sbuf u_sbuf (
-      .clk          (clk),
-      .cap_we       (cap_we),
-      .cap_half     (seq_cap_half),
-      .cap_ofs      (cap_ofs),
-      .cap_data     (in_cap_data),
-      .bwd_half     (seq_bwd_half),
-      .bwd_beat     (seq_bwd_pos[POS_W-1:OUS_DET_LANE_W]),
-      .fwd_half     (seq_fwd_half),
-      .fwd_beat     (seq_fwd_pos[POS_W-1:OUS_DET_LANE_W]),
-      .sbuf_bwd_data(sbuf_bwd_data),
-      .sbuf_bwd_prev(sbuf_bwd_prev),
-      .sbuf_fwd_data(sbuf_fwd_data),
-      .sbuf_fwd_prev(sbuf_fwd_prev)
+      .clk       (clk),
+      .cap_we    (cap_we),
+      .cap_half  (seq_cap_half),
+      .cap_ofs   (cap_ofs),
+      .cap_data  (in_cap_data),
+      .bwd_half  (seq_bwd_half),
+      .bwd_beat  (seq_bwd_pos[POS_W-1:OUS_DET_LANE_W]),
+      .bwd_pair  (seq_bwd_pos[OUS_DET_LANE_W-1:1]),
+      .fwd_half  (seq_fwd_half),
+      .fwd_beat  (seq_fwd_pos[POS_W-1:OUS_DET_LANE_W]),
+      .fwd_pair  (seq_fwd_pos[OUS_DET_LANE_W-1:1]),
+      .sbuf_bwd_z(sbuf_bwd_z),
+      .sbuf_fwd_z(sbuf_fwd_z)
   );
 
   // Backward pass
   ous_det_bmu #(
       .TAG_W(BWD_TAG_W)
   ) u_bwd_bmu (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .step_valid  (seq_bwd_valid),
-      .step_pair   (seq_bwd_pos[OUS_DET_LANE_W-1:1]),
-      .step_zero   (seq_bwd_zero),
-      .step_set    (seq_bwd_set),
-      .step_tag    ({seq_bwd_first, seq_bwd_keep, seq_bwd_keep_first, seq_bwd_half}),
-      .sbuf_data   (sbuf_bwd_data),
-      .sbuf_prev   (sbuf_bwd_prev),
-      .ctl_set_data(ctl_set_data),
-      .bmu_valid   (bwd_bm_valid),
-      .bmu_tag     (bwd_bm_tag),
-      .bmu_bm_lo   (bwd_bm_lo),
-      .bmu_bm_hi   (bwd_bm_hi),
-      .bmu_sum     (bwd_bm_sum)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .step_valid    (seq_bwd_valid),
+      .step_zero     (seq_bwd_zero),
+      .step_set      (seq_bwd_set),
+      .step_tag      ({seq_bwd_first, seq_bwd_keep, seq_bwd_keep_first, seq_bwd_half}),
+      .sbuf_z        (sbuf_bwd_z),
+      .ctl_set_data  (ctl_set_data),
+      .bmu_valid_next(bwd_bm_valid_next),
+      .bmu_tag_next  (bwd_bm_tag_next),
+      .bmu_valid     (bwd_bm_valid),
+      .bmu_tag       (bwd_bm_tag),
+      .bmu_bm_lo     (bwd_bm_lo),
+      .bmu_bm_hi     (bwd_bm_hi),
+      .bmu_sum       (bwd_bm_sum)
   );
 
   ous_det_acs #(
       .FORWARD(0)
   ) u_bwd_acs (
-      .clk      (clk),
-      .acs_valid(bwd_bm_valid),
-      .acs_first(bwd_bm_tag[BWD_TAG_FIRST]),
-      .acs_sum  (bwd_bm_sum),
-      .acs_prev (bwd_beta)
+      .clk           (clk),
+      .acs_valid     (bwd_bm_valid),
+      .acs_first_next(bwd_bm_valid_next && bwd_bm_tag_next[BWD_TAG_FIRST]),
+      .acs_sum       (bwd_bm_sum),
+      .acs_prev      (bwd_beta)
   );
 
   // Forward pass
@@ -284,15 +285,15 @@ module ous_det_eng (
       .clk(clk),
       .rst_n(rst_n),
       .step_valid(seq_fwd_valid),
-      .step_pair(seq_fwd_pos[OUS_DET_LANE_W-1:1]),
       .step_zero(seq_fwd_zero),
       .step_set(seq_fwd_set),
       .step_tag({
         seq_fwd_first, seq_fwd_llr, seq_fwd_row_end, seq_fwd_keep_hi, seq_fwd_row, seq_fwd_pair
       }),
-      .sbuf_data(sbuf_fwd_data),
-      .sbuf_prev(sbuf_fwd_prev),
+      .sbuf_z(sbuf_fwd_z),
       .ctl_set_data(ctl_set_data),
+      .bmu_valid_next(fwd_bm_valid_next),
+      .bmu_tag_next(fwd_bm_tag_next),
       .bmu_valid(fwd_bm_valid),
       .bmu_tag(fwd_bm_tag),
       .bmu_bm_lo(fwd_bm_lo),
@@ -303,11 +304,11 @@ module ous_det_eng (
   ous_det_acs #(
       .FORWARD(1)
   ) u_fwd_acs (
-      .clk      (clk),
-      .acs_valid(fwd_bm_valid),
-      .acs_first(fwd_bm_tag[FWD_TAG_FIRST]),
-      .acs_sum  (fwd_bm_sum),
-      .acs_prev (fwd_alpha)
+      .clk           (clk),
+      .acs_valid     (fwd_bm_valid),
+      .acs_first_next(fwd_bm_valid_next && fwd_bm_tag_next[FWD_TAG_FIRST]),
+      .acs_sum       (fwd_bm_sum),
+      .acs_prev      (fwd_alpha)
   );
 
   // LIFO read requests of the forward pass
