@@ -276,34 +276,91 @@ The cycle counts of an engine's pipeline are localparams:
 ======================== ===== ==============================================
 localparam               value from, to
 ======================== ===== ==============================================
-OUS_DET_LAT_BM           5     step issued, its branch metrics at the ACS
-OUS_DET_LAT_LLR          4     forward step's alpha registered, its two
-                               LLRs written into the output buffer
+OUS_DET_LAT_BM           3     cycle a step is issued, end of the cycle its
+                               branch metrics and two-baud sums are
+                               registered; the ACS adds them in the next
+                               cycle
+OUS_DET_LAT_LLR          4     end of that cycle, end of the cycle the
+                               step's two LLRs are written into the output
+                               buffer
 ======================== ===== ==============================================
 
-A recursion issues one radix-4 step a cycle, from its start cycle, with no
-bubble inside a window. Step ``i`` (from 0) issued in cycle ``t + i`` has its
-metrics registered at the end of cycle ``t + i + OUS_DET_LAT_BM``. The
-forward pass starts ``OUS_DET_LAT_BM + 1`` cycles of margin after the
-backward pass's last kept beta is written, less its own warm-up, so with a
-32-baud forward warm-up it overlaps the last 16 steps of the backward pass.
+A pass issues one step a cycle from its start cycle, with no bubble inside
+a window, and a step issued in cycle ``t`` is in the ACS in cycle ``t + 4``.
+The backward pass of a window with span ``S = eb - s`` issues ``S / 2``
+steps. Step ``i`` covers bauds ``s + S - 2 - 2i`` and ``s + S - 1 - 2i``, and
+the last one, which covers bauds ``s`` and ``s + 1``, only writes
+``beta_(s+2)``. The forward pass issues ``Lp / 2 + w`` steps, with ``w = 0``
+for the first window of a sector and 16 for the others. Step ``i`` covers
+bauds ``fs + 2i`` and ``fs + 2i + 1``, and the last one only feeds the LLR
+unit. So each pass takes one step more than its recursion has, and a full
+window costs 80 cycles in each direction.
+
+A backward step writes the metrics it starts from into the LIFO in its ACS
+cycle, when it is one of the last ``Lp / 2`` steps. With the backward start
+in cycle ``B``, the writes therefore fall in cycles ``B + 4 + (S - Lp) / 2``
+to ``B + 3 + S / 2``. Forward step ``i`` with ``i >= w`` reads its beta in
+cycle ``F + 3 + i``, one cycle before its ACS cycle, with the forward start
+in cycle ``F``.
+
+The sequencer starts a pass in the first cycle in which all its conditions
+hold. A window counts as closed from the cycle after the engine sees its
+close.
+
+============= ===============================================================
+pass          starts when
+============= ===============================================================
+backward      the window is closed and is the oldest one not yet started;
+              its set is loaded (or its profile is invalid); the backward
+              unit has issued its last step; and the window before it on
+              the engine, if that one is still held, has started its
+              forward pass at least ``w' + 3`` cycles before, ``w'`` being
+              that pass's ``w``, so that its first LIFO read is done
+forward       the window's backward pass started at least
+              ``max(S / 2 - w, 0) + 1`` cycles before; the forward unit has
+              issued its last step; and the output buffer is empty
+============= ===============================================================
+
+The forward rule puts the first LIFO read in cycle ``B + S / 2 + 4``, one
+cycle after the last write, and when ``S / 2 >= w`` (every window except a
+last window of fewer than 32 bauds) the window's last LLRs are written in
+cycle ``B + (S + Lp) / 2 + 7``. A sample buffer half is freed at the end of
+the forward pass's last issue cycle, and ``eng_take`` shows it from the next
+cycle.
 
 At one beat a cycle with window ``j``'s own first beat accepted in cycle 0,
-its last needed beat is accepted in cycle 19 and the schedule is:
+a full window (``S = 160``, ``Lp = 128``, ``w = 16``) runs as follows, with
+the input unit issuing a beat the cycle after it is accepted:
 
 ============================================= ===============================
 work                                          cycles
 ============================================= ===============================
-window opened (history beats)                 -5
-backward pass issues its 79 steps             21 to 99
-forward pass issues its 79 steps              85 to 163
-LLRs written to the output buffer             about 106 to 173
-sample buffer half freed                      about 164
-same half needed by window ``j + 12``         187
+window opened by beat ``16 j - 5``, seen by   -3
+the engine
+last needed beat accepted, close seen by the  19, 21
+engine
+backward pass issues its 80 steps             22 to 101
+LIFO writes                                   42 to 105
+forward pass issues its 80 steps              87 to 166
+LIFO reads                                    106 to 169
+LLRs written to the output buffer             110 to 173, row ``r``
+                                              complete in ``113 + 4r``
+sample buffer half freed, ``eng_take`` high   end of 166, 167
+backward pass of window ``j + 6`` on the same may start from 106, starts at
+engine                                        118
+output buffer released for window ``j + 6``   by 182
+same half needed by window ``j + 12``         issued in 188
 ============================================= ===============================
 
-The exact cycles follow from the input unit's and the engine's pipeline
-depths in the units page.
+So a half comes free 21 cycles before it is needed, and the output unit
+has 8 cycles after the last row of a window is written to release it before
+the engine's next forward pass waits.
+
+A window closed by the TLAST beat accepted in cycle ``x`` starts its
+backward pass in cycle ``x + 3``. A full last window (``S = Lp = 128``) then
+writes its last LLRs in cycle ``x + 138``. The slowest case is the window
+before a last window of 32 bauds, which is closed by the same TLAST beat and
+has ``S = 160``, and it writes its last LLRs in cycle ``x + 154``.
 
 Latency and throughput
 ----------------------
