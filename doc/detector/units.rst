@@ -76,6 +76,16 @@ come. Two windows can close in one cycle (a TLAST beat in the first four
 beats of a window closes the window before it too), and one window can
 close while another is cancelled.
 
+An engine reads ``in_win_first``, ``in_win_set`` and ``in_win_zero`` with
+the open strobe, and ``in_win_len``, ``in_win_span``, ``in_win_pad``,
+``in_win_last`` and ``in_win_tail`` with the close strobe. Beat
+``16 j - 5 + o`` of a sector is captured at offset ``o`` of window ``j``'s
+half, so the window's own first beat is always at offset 5 and window 0
+leaves offsets 0 to 4 unwritten. ``in_win_pad`` is set for every window
+whose span ends on the pad baud. That includes the window before the last
+one when the last window is shorter than its warm-up, and only the last
+window delivers LLRs up to the pad.
+
 Order FIFO entry (``OUS_DET_ORDER_DEPTH`` entries), pushed when a beat that
 starts a window (``b mod 16 = 0``, with at least one baud) or a TLAST beat
 is issued, one entry a cycle at most:
@@ -167,6 +177,12 @@ out_ob_release      in  1    head window finished, buffer freed
 =================== === ==== ================================================
 
 Output buffer rows: row ``r`` holds bauds ``s + 8r`` to ``s + 8r + 7``.
+
+``eng_take`` falls in the cycle the engine sees ``in_win_open``, so opens in
+two successive cycles never land on one engine. A window enters the output
+buffer when its forward pass starts, which raises ``eng_ob_valid``.
+``out_ob_release`` clears the row count, the saturation count and the read
+pointer, and a pop in the same cycle has no effect.
 
 Output unit
 -----------
