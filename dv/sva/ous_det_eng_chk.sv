@@ -121,7 +121,7 @@ module ous_det_eng_chk (
       end
       if (lifo_wr_en) begin
         unread[lifo_wr_addr] <= 1'b1;
-        stack[lifo_wr_down][depth[lifo_wr_down]] <= lifo_wr_data;
+        stack[lifo_wr_down][depth[lifo_wr_down][OUS_DET_STEP_AW-1:0]] <= lifo_wr_data;
         depth[lifo_wr_down] <= depth[lifo_wr_down] + 1'b1;
       end
     end
@@ -234,7 +234,7 @@ module ous_det_eng_chk (
 
   a_rows_bound :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      eng_ob_valid |-> eng_ob_rows <= (eng_ob_len + OUS_DET_LANES - 1) / OUS_DET_LANES);
+      eng_ob_valid |-> int'(eng_ob_rows) <= (int'(eng_ob_len) + OUS_DET_LANES - 1) / OUS_DET_LANES);
 
   a_pop_written :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
