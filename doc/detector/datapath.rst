@@ -228,12 +228,22 @@ A window is opened on an engine by the first beat of its sector that it
 needs (beat ``16 j - 5`` or the sector's first beat), and closed by its
 last needed beat (beat ``16 j + 19``) or by the sector's TLAST beat,
 whichever comes first. An engine can take a window when one half of its
-sample buffer is free and it holds no open window. The window goes to the
-lowest-numbered engine that can take it. A window whose history beats
+sample buffer is free and it holds no open window. The engines are
+searched in turn, starting from the engine after the one that took the
+previous window (engine 0 after reset), and the window goes to the first
+one that can take it. A window whose history beats
 (``16 j - 5`` to ``16 j - 1``) were captured but whose own first beat never
 comes, because the sector ended, is cancelled: its half is freed and it
-leaves no trace. At one beat a cycle the rule deals the windows out to the
-engines in turn.
+leaves no trace, and the search pointer stays where it was before it. At
+one beat a cycle the rule deals the windows out to the engines in turn, and
+an engine that is still busy is skipped, so that a sector of short and
+long windows does not leave its long windows always on the same engines.
+
+The rule is not simply the lowest-numbered engine that can take the window.
+In a 384-baud sector after an idle input, engine 0 can take window 2 (its
+window 0 is closed and it has a free half), but its forward unit is busy
+with window 0 until about cycle 166, so window 2 would come out about 204
+cycles after the TLAST beat. Dealt in turn, window 2 goes to engine 2.
 
 Inside an engine the windows go through the backward unit, the forward
 unit and the output buffer in the order they were opened. Each stage waits

@@ -55,7 +55,7 @@ A beat transfers when ``s_axis_tvalid`` and ``s_axis_tready`` are both
 high. Samples are 8-bit two's complement, lane 0 the oldest. A sector is
 the run of beats up to and including a beat with TLAST. The first beat
 after a TLAST beat, or after reset, starts the next sector, and its TDEST
-selects the sector's profile. TDEST on the other beats is ignored, as are
+selects the sector's profile when the beat leaves the input unit. TDEST on the other beats is ignored, as are
 TUSER [7:0] (the front end's tentative bits). TUSER[8], the bad flag, is
 read on the TLAST beat only.
 
@@ -65,7 +65,8 @@ of bauds it carries. The front end closes a sector whose baud count is a
 multiple of 8 with a TLAST beat of TKEEP 0, and that beat carries no baud.
 A sector of one TLAST beat with TKEEP 0 is empty.
 
-A malformed beat sets the sticky FRAME_ERR status bit and closes its
+A malformed beat sets the sticky FRAME_ERR status bit when it leaves the
+input unit, and closes its
 sector with the bad flag. The sector is still detected and framed:
 
 ================================== ==========================================
@@ -198,8 +199,9 @@ of STATUS AND IRQ_EN, registered, so it follows a change one cycle later.
 bit name        set when
 === =========== =============================================================
 0   SECTOR_DONE a TLAST beat is written into the output FIFO
-1   PROF_ERR    a sector starts on a profile that is not valid
-2   FRAME_ERR   a malformed input beat is accepted (Input stream)
+1   PROF_ERR    a sector's first beat is issued on a profile that is not
+                valid
+2   FRAME_ERR   a malformed input beat is issued (Input stream)
 3   LLR_SAT     a sector with a saturated LLR is written into the output
                 FIFO
 4   LOAD_DONE   the loader finishes copying a profile into an active set
@@ -248,8 +250,9 @@ Active sets
 
 The engines never read the profile RAM. The detector has two active sets,
 register copies of one profile each, and every window carries the index of
-the set it uses. When the first beat of a sector is accepted, its TDEST
-``p`` selects the profile:
+the set it uses. When the first beat of a sector leaves the input unit
+(is issued), its TDEST ``p`` selects the profile with the valid bits,
+marks and sets of that cycle, whatever happened while the beat waited:
 
 1. If profile ``p`` is not valid, the sector is an invalid-profile sector.
    It uses no set, and its first beat is accepted at once.
@@ -291,6 +294,9 @@ PROF_INVAL of ``p`` while sectors use it    they finish on their set; later
                                             invalid-profile sectors
 PROF_INVAL of ``p`` and a first beat        the beat chooses as if the write
 selecting ``p`` in the same cycle           had not come
+commit or PROF_INVAL of ``p`` while the     the beat chooses when it is
+first beat selecting ``p`` waits in the     issued, so it sees the commit
+input unit                                  or the invalidation
 APB access and a copy                       the access waits for the copy
 two sectors in a row on one profile         the second shares the set, with
                                             no copy

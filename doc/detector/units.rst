@@ -199,8 +199,11 @@ beat: the tail row of the last window (``tail`` lanes, read from the engine
 of the sector's last window) or an empty beat, with the bad flag, and then
 releases that window. Every beat goes into the output FIFO
 (``OUS_DET_OUT_DEPTH`` beats), which drives ``m_axis_*``. The output unit
-keeps the sector's saturated count from ``eng_ob_sat`` of each released
-window and reports the sector on ``out_sec_*`` in the cycle its TLAST beat
+releases a window that is not its sector's last after popping its 16th
+row, and the last window after writing the TLAST beat. It keeps the
+sector's saturated count from ``eng_ob_sat`` of each window, the last
+window's included (all its rows are written by the time the TLAST beat
+is), and reports the sector on ``out_sec_*`` in the cycle its TLAST beat
 is written.
 
 =================== === ==== ================================================
