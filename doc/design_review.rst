@@ -230,3 +230,83 @@ CI stopped when a tool it uses was        ``.ci/run`` installs each missing tool
 missing instead of installing it.         from Debian's packages or PyPI, and
                                           fails only when an install fails.
 ========================================= ======================================== =====================
+
+Soft detector plan
+------------------
+
+The detector's plan was read by one reviewer who had only the requirements
+and the plan, before its specification was written. The plan holds every
+fix below. Top-level tests are named as ``make test-det`` runs them
+(dv/det/tb), and unit tests as ``make test-det-eng``, ``make test-det-in``
+and ``make test-det-ctl`` run them.
+
+===== ==================================== ======== ===================================== ==============================
+case  failing case                         severity fix                                   covered by
+===== ==================================== ======== ===================================== ==============================
+DD-1  A sector of 4,095 bauds: the radix-4 high     An odd sector is padded with one      top-level ``dd1_odd_sector``;
+      backward pass started on an odd               baud whose metrics are 0, and its     engine unit, last windows of
+      baud and stored beta where the                LLR is not delivered.                 every length
+      forward pass did not look, or the
+      engine hung.
+DD-2  At full rate with the forward pass   medium   The forward pass starts its warm-up   top-level ``dd2_full_rate``
+      started after the backward pass,              during the backward pass's last 16
+      the sample buffer half came free              steps, so the half is free 21
+      after it was needed, and the input            cycles before it is needed.
+      ran at about 84%.
+DD-3  Back-to-back sectors of 136 bauds    medium   Sectors share a set when the profile  top-level ``dd3_short_switch``
+      each loaded a profile set, and                and its entry are unchanged, windows
+      windows dealt by index left the               go to the next engine in turn that
+      long windows on engines 0, 2 and 4            can take them, with an order FIFO
+      (75%).                                        for the output.
+DD-4  A sector started between two of the  medium   Profile entries are double-buffered   top-level
+      twenty-odd writes that retrain a              with a commit, as the front end's     ``dd4_commit_midstream``
+      profile and was detected with new             zone sets are.
+      taps and old means, flagged good.
+DD-5  A reset of the detector alone cut    medium   The first output sector after every   top-level ``dd5_reset_cut``
+      an output sector, and a consumer              reset closes with the bad flag.
+      took the rest and the next sector
+      as one good packet.
+DD-6  Bauds 0 and 1 of a sector: the       low      Their branch metrics are 0.           top-level ``dd6_first_bauds``
+      means hold the target's response
+      to bits before the sector, which
+      biased the first two decisions.
+DD-7  An empty sector had no window, so a  medium   The order FIFO records sector ends    top-level
+      window-ordered output unit could              as well as windows.                   ``dd7_empty_sector``
+      lose it or let it overtake.
+DD-8  A last beat with a hole in TKEEP     low      The output TKEEP comes from the       top-level ``dd8_tkeep_hole``
+      gave output lanes with no LLR                 count of bauds decoded.
+      behind them.
+===== ==================================== ======== ===================================== ==============================
+
+Soft detector specification
+---------------------------
+
+The specification was then read by one reviewer who had only the
+requirements and the specification pages, working cases cycle by cycle.
+
+===== ==================================== ======== ===================================== ==============================
+case  failing case                         severity fix                                   covered by
+===== ==================================== ======== ===================================== ==============================
+DS-1  One 384-baud sector after an idle    high     Windows are dealt to the engines in   top-level ``latency``
+      input. Window 2 went to engine 0,             turn from the engine after the last
+      the lowest-numbered engine that               one used, skipping engines that
+      could take it, whose forward unit             cannot take a window.
+      was busy until about cycle 166, so
+      the sector came out 204 cycles
+      after its TLAST beat.
+DS-2  The forward start rule gave one      medium   One rule with the LIFO's real         engine unit bench; engine
+      cycle, the schedule table another,            timing, from which the schedule       checker's LIFO assertions
+      and the first LIFO read could come            table is derived.
+      before the last write.
+DS-3  The latency, the no-stall bound and  medium   The figures are stated with the       top-level ``latency`` and
+      the cost of a profile switch were             pipeline depths they come from.       ``throughput``
+      left to be stated later.
+DS-4  A first beat accepted before a       medium   The profile is chosen when the first  top-level
+      PROF_INVAL of its profile but issued          beat leaves the input unit, and the   ``dd4_commit_midstream``
+      after it: the interface page and              table of meeting requests has that
+      the control page disagreed on                 case.
+      whether the sector was valid.
+DS-5  The saturated-LLR count of a sector  low      The last window's count is taken      top-level ``random``
+      left out its last window, which is            when the TLAST beat is written.       (SAT_COUNT checked)
+      released after the TLAST beat.
+===== ==================================== ======== ===================================== ==============================
