@@ -120,8 +120,6 @@ module ous_det_out (
 
   // Stage A: pop seen by the engine, row read
   reg                          beat_valid_a;
-  reg                          beat_row_a;
-  reg     [         ENG_W-1:0] beat_eng_a;
   reg     [         LANES-1:0] beat_keep_a;
   reg                          beat_last_a;
   reg                          beat_bad_a;
@@ -142,12 +140,12 @@ module ous_det_out (
   wire    [         CNT_W-1:0] head_tail;
   wire                         head_bad;
   wire    [         ENG_W-1:0] sel_eng;
-  wire                         sel_valid;
-  wire    [        ROWS_W-1:0] sel_rows;
-  wire    [         LEN_W-1:0] sel_len;
-  wire    [         CNT_W-1:0] sel_tail;
-  wire                         sel_last;
-  wire    [        WSAT_W-1:0] sel_sat;
+  reg                          sel_valid;
+  reg     [        ROWS_W-1:0] sel_rows;
+  reg     [         LEN_W-1:0] sel_len;
+  reg     [         CNT_W-1:0] sel_tail;
+  reg                          sel_last;
+  reg     [        WSAT_W-1:0] sel_sat;
   // The full rows of a last window end on a row, so the low bits are 0
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [         LEN_W-1:0] sel_full_bauds;
@@ -170,7 +168,7 @@ module ous_det_out (
   wire    [        INFO_W-1:0] sec_info;
   wire    [         LANES-1:0] tail_keep;
 
-  wire    [         ROW_W-1:0] row_data;
+  reg     [         ROW_W-1:0] row_data;
   wire    [         LANES-1:0] row_hard;
   wire    [        BEAT_W-1:0] row_llr_kept;
   wire    [         OUT_W-1:0] out_word;
@@ -179,6 +177,8 @@ module ous_det_out (
   wire    [OUS_DET_OUT_AW+1:0] out_pending;
 
   integer                      eng;
+  integer                      index;
+  integer                      source;
   genvar lane;
 
   function automatic [SAT_W-1:0] sat_add;
@@ -201,12 +201,24 @@ module ous_det_out (
       queue_head_q[ORD_ZERO] || queue_head_q[ORD_FIRST];
 
   assign sel_eng = head_win ? head_eng : drain_last_eng_q;
-  assign sel_valid = eng_ob_valid[sel_eng] && !out_ob_release[sel_eng];
-  assign sel_rows = eng_ob_rows[sel_eng*ROWS_W+:ROWS_W];
-  assign sel_len = eng_ob_len[sel_eng*LEN_W+:LEN_W];
-  assign sel_tail = eng_ob_tail[sel_eng*CNT_W+:CNT_W];
-  assign sel_last = eng_ob_last[sel_eng];
-  assign sel_sat = eng_ob_sat[sel_eng*WSAT_W+:WSAT_W];
+  always @(*) begin
+    sel_valid = 1'b0;
+    sel_rows  = {ROWS_W{1'b0}};
+    sel_len   = {LEN_W{1'b0}};
+    sel_tail  = {CNT_W{1'b0}};
+    sel_last  = 1'b0;
+    sel_sat   = {WSAT_W{1'b0}};
+    for (index = 0; index < ENGINES; index = index + 1) begin
+      if (sel_eng == index[ENG_W-1:0]) begin
+        sel_valid = eng_ob_valid[index] && !out_ob_release[index];
+        sel_rows  = eng_ob_rows[index*ROWS_W+:ROWS_W];
+        sel_len   = eng_ob_len[index*LEN_W+:LEN_W];
+        sel_tail  = eng_ob_tail[index*CNT_W+:CNT_W];
+        sel_last  = eng_ob_last[index];
+        sel_sat   = eng_ob_sat[index*WSAT_W+:WSAT_W];
+      end
+    end
+  end
 
   // Rows the window entry takes: all of them, or the full rows of a last
   // window, whose tail row goes out on the end entry
@@ -304,8 +316,6 @@ module ous_det_out (
       out_ob_pop     <= {ENGINES{1'b0}};
       out_ob_release <= {ENGINES{1'b0}};
       beat_valid_a   <= 1'b0;
-      beat_row_a     <= 1'b0;
-      beat_eng_a     <= {ENG_W{1'b0}};
       beat_keep_a    <= {LANES{1'b0}};
       beat_last_a    <= 1'b0;
       beat_bad_a     <= 1'b0;
@@ -320,8 +330,6 @@ module ous_det_out (
         out_ob_release[eng] <= release_win && (sel_eng == eng[ENG_W-1:0]);
       end
       beat_valid_a <= pop_row || end_step;
-      beat_row_a   <= pop_row;
-      beat_eng_a   <= sel_eng;
       beat_keep_a  <= end_step ? (end_row ? tail_keep : {LANES{1'b0}}) : {LANES{1'b1}};
       beat_last_a  <= end_step;
       beat_bad_a   <= end_step && head_bad;
@@ -335,15 +343,22 @@ module ous_det_out (
     end
   end
 
-  // Row read in the cycle the pop reaches the engine, lanes past TKEEP 0
-  assign row_data = eng_ob_data[beat_eng_a*ROW_W+:ROW_W];
-  assign row_hard = row_data[BEAT_W+:LANES] & beat_keep_a & {LANES{beat_row_a}};
+  // Row read in the cycle the pop reaches the engine, lanes past TKEEP 0.
+  // The pop strobes select the engine, so a beat without a row reads 0.
+  always @(*) begin
+    row_data = {ROW_W{1'b0}};
+    for (source = 0; source < ENGINES; source = source + 1) begin
+      row_data = row_data | (eng_ob_data[source*ROW_W+:ROW_W] & {ROW_W{out_ob_pop[source]}});
+    end
+  end
+
+  assign row_hard = row_data[BEAT_W+:LANES] & beat_keep_a;
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       assign row_llr_kept[lane*OUS_DET_LLR_W+:OUS_DET_LLR_W] =
           row_data[lane*OUS_DET_LLR_W+:OUS_DET_LLR_W] &
-          {OUS_DET_LLR_W{beat_keep_a[lane] && beat_row_a}};
+          {OUS_DET_LLR_W{beat_keep_a[lane]}};
     end
   endgenerate
 
