@@ -3,6 +3,7 @@ SHELL := /bin/bash
 BUILD ?= build
 SEED ?= 1
 TOPS := ous_1r ous_2r
+DET_TOPS := ous_det
 
 include tools/tools.mk
 
@@ -14,13 +15,13 @@ all: lint test elab
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@for top in $(TOPS); do \
+	@for top in $(TOPS) $(DET_TOPS); do \
 	  echo "verilator -Wall $$top"; \
 	  verilator --lint-only -Wall --top-module $$top rtl/lint/waivers.vlt -f rtl/$$top.f || exit 1; \
 	done
 
 lint-slang:
-	@for top in $(TOPS); do \
+	@for top in $(TOPS) $(DET_TOPS); do \
 	  echo "slang $$top"; \
 	  slang --std 1364-2005 --top $$top -f rtl/$$top.f -q || exit 1; \
 	done
@@ -35,7 +36,7 @@ compile:
 # Elaboration by synthesis: no latch, loop, undriven or multiply driven net
 elab:
 	@mkdir -p $(BUILD)/elab
-	@for top in $(TOPS); do \
+	@for top in $(TOPS) $(DET_TOPS); do \
 	  echo "elab $$top"; \
 	  if ! $(call elab_run,rtl/$$top.f,$$top,$(BUILD)/elab/$$top.log); then \
 	    cat $(BUILD)/elab/$$top.log; exit 1; \
@@ -43,9 +44,16 @@ elab:
 	done
 
 # Synthesis and timing of the full-size design at the slow corner
-synth:
+.PHONY: synth-det
+synth: synth-det
 	@for top in $(TOPS); do \
 	  $(call synth_run,rtl/$$top.f,$$top,syn/ous.sdc,$(BUILD)/synth/$$top) OUS_MACROS SYNTHESIS || exit 1; \
+	done
+
+# The detector alone, on its own constraints
+synth-det:
+	@for top in $(DET_TOPS); do \
+	  $(call synth_run,rtl/$$top.f,$$top,syn/ous_det.sdc,$(BUILD)/synth/$$top) OUS_MACROS SYNTHESIS || exit 1; \
 	done
 
 # Layout and equivalence of each top, outside CI. A top is laid out again

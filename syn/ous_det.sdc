@@ -1,0 +1,38 @@
+# Ouessant-RC soft detector timing constraints, ASAP7 units (ps)
+set clk_period 3000
+
+# Ports
+# The front end's stream, the stream's consumer and the APB master all run
+# on the same 333 MHz clock and launch and capture from registers at their
+# own edge, so each side keeps a fifth of the cycle for its clock-to-out or
+# setup and its wire. Inside the detector every input port ends in logic
+# before a register (TVALID, TKEEP and TLAST in the skid buffer's write
+# decision, TREADY in the output FIFO's read address, the APB address in the
+# register decode), and every output port leaves a register or the output
+# FIFO's head multiplexer, so the rest of the cycle is ours.
+set in_max 600
+set out_max 600
+# The fastest neighbour register and the shortest wire still take 50 ps
+# before a new value reaches our port, and the neighbour's hold time is
+# covered by the same 50 ps on the way out.
+set in_min 50
+set out_min 50
+
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty 60 [get_clocks clk]
+
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $in_max -clock clk $inputs
+set_input_delay -min $in_min -clock clk $inputs
+set_output_delay -max $out_max -clock clk [all_outputs]
+set_output_delay -min $out_min -clock clk [all_outputs]
+
+# The reset is released through the synchronizer, so only its removal at
+# the first flop matters and the asynchronous assertion is not timed.
+set_false_path -from [get_ports rst_n]
+
+# Until placement the synchronized reset reaches every register on one
+# unbuffered net, so only data pins are timed there.
+set reset_pins [all_registers -async_pins]
+set_false_path -to $reset_pins
+set_false_path -through $reset_pins
