@@ -76,6 +76,15 @@ come. Two windows can close in one cycle (a TLAST beat in the first four
 beats of a window closes the window before it too), and one window can
 close while another is cancelled.
 
+Beat ``b`` of a sector is captured by window ``j`` at offset
+``b - 16 j + 5``, so window 0 takes its own beats at offsets 5 to 20 and
+leaves offsets 0 to 4 unused. The engine of a cancelled window does not
+capture the TLAST beat that cancels it, and a TLAST beat without bauds is
+captured, as zeros, by the windows it closes. An engine that sees
+``win_open`` in cycle ``i + 1`` must show it on ``eng_take`` from cycle
+``i + 2``, and in cycle ``i + 1`` the input unit offers no window to that
+engine.
+
 Order FIFO entry (``OUS_DET_ORDER_DEPTH`` entries), pushed when a beat that
 starts a window (``b mod 16 = 0``, with at least one baud) or a TLAST beat
 is issued, one entry a cycle at most:
@@ -167,6 +176,12 @@ out_ob_release      in  1    head window finished, buffer freed
 =================== === ==== ================================================
 
 Output buffer rows: row ``r`` holds bauds ``s + 8r`` to ``s + 8r + 7``.
+The engine's ports take the input unit's signal names without the
+``in_`` prefix (``cap_we``, ``cap_ofs``, ``win_open``, ``win_first``,
+``win_set``, ``win_zero``, ``win_close``, ``win_len``, ``win_span``,
+``win_pad``, ``win_last``, ``win_tail``, ``win_cancel``), with the widths of
+one engine's share. ``eng_ob_len``, ``eng_ob_tail``, ``eng_ob_last`` and
+``eng_ob_sat`` are read only while ``eng_ob_valid`` is high.
 
 Output unit
 -----------
@@ -193,3 +208,12 @@ out_ob_release      out 6    window finished
 m_axis_*            i/o      output stream
 out_sec_*           out      to the control unit
 =================== === ==== ================================================
+
+``out_ord_pop``, ``out_ob_pop`` and ``out_ob_release`` are registered. A
+pop in cycle ``t`` consumes the row that ``eng_ob_data`` shows in cycle
+``t``, and the last row's pop and the window's release can come in the same
+cycle. After a release in cycle ``t`` the engine shows its next window on
+``eng_ob_*`` from cycle ``t + 1``, and the output unit does not read that
+engine's outputs in cycle ``t``. The order FIFO shows its next head one
+cycle after a pop, so the output unit pops it at most every other cycle and
+keeps two entries of its own.
