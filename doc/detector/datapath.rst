@@ -324,6 +324,36 @@ case                                    latency
 set by the detector's pipelines          stated after the engine is built
 ======================================= =======================================
 
+Input and output part
+~~~~~~~~~~~~~~~~~~~~~
+
+The input and output units add fixed pipeline depths to the engine's part.
+A cycle count below runs from the cycle named in the first column to the
+cycle in which the event of the second column is first seen, with nothing
+waiting in front of the beat and the output ready.
+
+=========================================== =============================== ======
+from                                        to                              cycles
+=========================================== =============================== ======
+input beat accepted at the port (``a``)     beat issued                     1
+beat issued                                 its capture, open, close or     1
+                                            cancel seen by the engines
+row first counted on ``eng_ob_rows``        pop seen by the engine, row     1
+                                            read
+row read                                    beat written into the output    1
+                                            FIFO (cycle ``w``), sector
+                                            reported on ``out_sec_*``
+beat written into the output FIFO           beat valid on ``m_axis``        1
+empty sector's TLAST beat accepted          its output beat valid on        6
+                                            ``m_axis``
+=========================================== =============================== ======
+
+So a sector's TLAST beat reaches the engines two cycles after it is
+accepted, and a row reaches the port three cycles after the engine counts
+it. An empty sector after an idle input takes one cycle to issue, one to
+the order FIFO's head and one into the output unit's entry queue, and then
+the three cycles of a row.
+
 The no-stall bound and the cost of a profile switch are stated in the same
 way. The requirement is a latency of at most 200 cycles for any sector with
 the output ready, and one input beat a cycle for sectors of two windows or
