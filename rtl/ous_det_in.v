@@ -217,7 +217,7 @@ module ous_det_in (
   integer                       eng;
   integer                       index;
 
-  // Bauds taken from the offered beat. Before TLAST every lane counts; on
+  // Bauds taken from the offered beat. Before TLAST every lane counts, and on
   // TLAST the lanes up to the first hole in TKEEP.
   always @(*) begin
     beat_run = 1'b1;
