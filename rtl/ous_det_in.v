@@ -94,6 +94,9 @@ module ous_det_in (
   localparam [PHASE_W-1:0] PHASE_WARM_END = PHASE_WARM - 1'b1;
   localparam [PHASE_W-1:0] PHASE_END = {PHASE_W{1'b1}};
   localparam [OFS_W-1:0] OFS_OWN = PRE[OFS_W-1:0];
+  localparam [ENG_W:0] ENGINES_WIDE = ENGINES[ENG_W:0];
+  localparam [ENG_W-1:0] ENG_LAST = ENGINES[ENG_W-1:0] - 1'b1;
+  localparam [ENGINES-1:0] ENG_ONE = {{(ENGINES - 1) {1'b0}}, 1'b1};
   localparam [OFS_W-1:0] OFS_PREV = OFS_OWN + OUS_DET_WIN_BEATS[OFS_W-1:0];
   localparam [OFS_W-1:0] OFS_NEXT = OPEN[OFS_W-1:0];
   localparam [LEN_W-1:0] WIN_LEN = WIN[LEN_W-1:0];
@@ -196,6 +199,10 @@ module ous_det_in (
   wire    [        ENGINES-1:0] eng_avail;
   wire    [        ENGINES-1:0] eng_alloc;
   reg     [          ENG_W-1:0] eng_alloc_idx;
+  reg                           eng_found;
+  reg     [            ENG_W:0] eng_probe;
+  reg     [            ENG_W:0] eng_turn_q;
+  wire    [            ENG_W:0] eng_turn_next;
   wire                          eng_any;
   wire    [          ENG_W-1:0] own_eng;
   wire    [          ENG_W-1:0] alt_eng;
@@ -298,18 +305,36 @@ module ous_det_in (
   assign next_cancel = (phase > PHASE_OPEN) && head_last;
   assign alt_cap = prev_cap || next_cap;
 
-  // Lowest-numbered engine that can take a window. An engine opened in the
-  // last cycle still shows eng_take, because it registers the open only now.
+  // Engines in turn from the one after the last window opened, skipping
+  // those that cannot take one. An engine opened in the last cycle still
+  // shows eng_take, because it registers the open only now.
   assign eng_avail = eng_take & ~in_win_open;
-  assign eng_alloc = eng_avail & (~eng_avail + {{(ENGINES - 1) {1'b0}}, 1'b1});
   assign eng_any = (eng_avail != {ENGINES{1'b0}});
 
   always @(*) begin
     eng_alloc_idx = {ENG_W{1'b0}};
+    eng_found = 1'b0;
     for (index = 0; index < ENGINES; index = index + 1) begin
-      if (eng_alloc[index]) begin
-        eng_alloc_idx = index[ENG_W-1:0];
+      eng_probe = eng_turn_q + index[ENG_W:0];
+      if (eng_probe >= ENGINES_WIDE) begin
+        eng_probe = eng_probe - ENGINES_WIDE;
       end
+      if (!eng_found && eng_avail[eng_probe[ENG_W-1:0]]) begin
+        eng_alloc_idx = eng_probe[ENG_W-1:0];
+        eng_found = 1'b1;
+      end
+    end
+  end
+
+  assign eng_alloc = eng_any ? ENG_ONE << eng_alloc_idx : {ENGINES{1'b0}};
+  assign eng_turn_next = (eng_alloc_idx == ENG_LAST) ? {(ENG_W + 1) {1'b0}} :
+      {1'b0, eng_alloc_idx} + {{ENG_W{1'b0}}, 1'b1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eng_turn_q <= {(ENG_W + 1) {1'b0}};
+    end else if (issue && need_engine) begin
+      eng_turn_q <= eng_turn_next;
     end
   end
 

@@ -234,7 +234,7 @@ previous window (engine 0 after reset), and the window goes to the first
 one that can take it. A window whose history beats
 (``16 j - 5`` to ``16 j - 1``) were captured but whose own first beat never
 comes, because the sector ended, is cancelled: its half is freed and it
-leaves no trace, and the search pointer stays where it was before it. At
+leaves no trace, though the search has moved past its engine. At
 one beat a cycle the rule deals the windows out to the engines in turn, and
 an engine that is still busy is skipped, so that a sector of short and
 long windows does not leave its long windows always on the same engines.

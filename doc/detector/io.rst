@@ -40,7 +40,11 @@ is a sector's first beat      ``ctl_sec_grant``
 An engine registers an open one cycle after we decide it, so its
 ``eng_take`` is still high in the next cycle. We mask the engine that
 ``in_win_open`` names in that cycle, and ``eng_take`` is correct again one
-cycle later. Among the engines left we take the lowest-numbered one.
+cycle later. Among the engines left we take the first one in turn,
+starting from the engine after the one that took the last window. The turn
+pointer moves on every open, a cancelled window's included, so a long
+sector deals its windows to the engines 0, 1, 2 and so on, and an engine
+that is still busy with two windows is passed over.
 
 The sector's first beat raises ``in_sec_req`` with its TDEST while it sits
 at the head, and the control unit answers in the same cycle with the grant,
@@ -65,7 +69,7 @@ phase     captured by, at offset                 window strobes
           before at ``p + 21``                   phase 3
 4 to 10   own window at ``p + 5``
 11        own window at ``p + 5``, the next      the next window opens on
-          window at 0                            the lowest free engine
+          window at 0                            the next free engine in turn
 12 to 15  own window at ``p + 5``, the next
           window at ``p - 11``
 ========= ====================================== ============================
