@@ -85,7 +85,12 @@ half, so the window's own first beat is always at offset 5 and window 0
 leaves offsets 0 to 4 unwritten. ``in_win_pad`` is set for every window
 whose span ends on the pad baud. That includes the window before the last
 one when the last window is shorter than its warm-up, and only the last
-window delivers LLRs up to the pad.
+window delivers LLRs up to the pad. The engine of a cancelled window does
+not capture the TLAST beat that cancels it, and a TLAST beat without bauds
+is captured, as zeros, by the windows it closes. An engine that sees
+``win_open`` in cycle ``i + 1`` shows it on ``eng_take`` from cycle
+``i + 2`` at the latest, and in cycle ``i + 1`` the input unit offers no
+window to that engine.
 
 Order FIFO entry (``OUS_DET_ORDER_DEPTH`` entries), pushed when a beat that
 starts a window (``b mod 16 = 0``, with at least one baud) or a TLAST beat
@@ -182,6 +187,12 @@ out_ob_release      in  1    head window finished, buffer freed
 =================== === ==== ================================================
 
 Output buffer rows: row ``r`` holds bauds ``s + 8r`` to ``s + 8r + 7``.
+The engine's ports take the input unit's signal names without the
+``in_`` prefix (``cap_we``, ``cap_ofs``, ``win_open``, ``win_first``,
+``win_set``, ``win_zero``, ``win_close``, ``win_len``, ``win_span``,
+``win_pad``, ``win_last``, ``win_tail``, ``win_cancel``), with the widths of
+one engine's share. ``eng_ob_len``, ``eng_ob_tail``, ``eng_ob_last`` and
+``eng_ob_sat`` are read only while ``eng_ob_valid`` is high.
 
 ``eng_take`` falls in the cycle the engine sees ``in_win_open``, so opens in
 two successive cycles never land on one engine. A window enters the output
@@ -199,8 +210,11 @@ beat: the tail row of the last window (``tail`` lanes, read from the engine
 of the sector's last window) or an empty beat, with the bad flag, and then
 releases that window. Every beat goes into the output FIFO
 (``OUS_DET_OUT_DEPTH`` beats), which drives ``m_axis_*``. The output unit
-keeps the sector's saturated count from ``eng_ob_sat`` of each released
-window and reports the sector on ``out_sec_*`` in the cycle its TLAST beat
+releases a window that is not its sector's last after popping its 16th
+row, and the last window after writing the TLAST beat. It keeps the
+sector's saturated count from ``eng_ob_sat`` of each window, the last
+window's included (all its rows are written by the time the TLAST beat
+is), and reports the sector on ``out_sec_*`` in the cycle its TLAST beat
 is written.
 
 =================== === ==== ================================================
@@ -214,3 +228,12 @@ out_ob_release      out 6    window finished
 m_axis_*            i/o      output stream
 out_sec_*           out      to the control unit
 =================== === ==== ================================================
+
+``out_ord_pop``, ``out_ob_pop`` and ``out_ob_release`` are registered. A
+pop in cycle ``t`` consumes the row that ``eng_ob_data`` shows in cycle
+``t``, and the last row's pop and the window's release can come in the same
+cycle. After a release in cycle ``t`` the engine shows its next window on
+``eng_ob_*`` from cycle ``t + 1``, and the output unit does not read that
+engine's outputs in cycle ``t``. The order FIFO shows its next head one
+cycle after a pop, so the output unit pops it at most every other cycle and
+keeps two entries of its own.
