@@ -145,3 +145,4 @@ include dv/gate/gate.mk
 # Soft detector
 include dv/det/unit/ctl/ctl.mk
 include dv/det/unit/eng/eng.mk
+include dv/det/unit/in/in.mk
