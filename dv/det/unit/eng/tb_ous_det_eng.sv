@@ -9,7 +9,6 @@ module tb_ous_det_eng;
   localparam int RowCntW = OUS_DET_ROW_AW + 1;
   localparam int ObDataW = OUS_DET_LANES * OUS_DET_LLR_W + OUS_DET_LANES;
   localparam int LoadRowWords = 4;
-  localparam int LoadRows = (OUS_DET_PROF_WORDS + LoadRowWords - 1) / LoadRowWords;
 
   // Full-rate schedule of a window, from its own first beat's acceptance
   localparam int RowDone = 114;
@@ -332,18 +331,22 @@ module tb_ous_det_eng;
     end
   endtask
 
-  // Copies: one row of four words a cycle, ready after the last row and
-  // any extra hold
+  // Copies: one row of four words a cycle, ready after the last row. A
+  // copy held longer keeps random words in the set until its last cycle,
+  // because nothing may read a set that is not ready.
   task automatic set_step();
     for (int i = 0; i < OUS_DET_SETS; i++) begin
       if (copy_on[i]) begin
-        longint k = cycle + 1 - copy_start[i];
-        if (k >= 1 && k <= LoadRows) begin
-          for (int w = LoadRowWords * (int'(k) - 1); w < LoadRowWords * int'(k); w++)
-          if (w < OUS_DET_PROF_WORDS)
+        int k = int'(cycle + 1 - copy_start[i]);
+        int ready_at = OUS_DET_LOAD_CYCLES + copy_hold[i];
+        for (int w = 0; w < OUS_DET_PROF_WORDS; w++) begin
+          bit in_row = (w / LoadRowWords == k - 1);
+          if (copy_hold[i] == 0 ? in_row : k == ready_at - 1)
             ctl_set_data[i*OUS_DET_PROF_BITS+WordW*w+:WordW] <= set_next[i].bits[WordW*w+:WordW];
+          else if (copy_hold[i] > 0 && k >= 1 && k < ready_at - 1)
+            ctl_set_data[i*OUS_DET_PROF_BITS+WordW*w+:WordW] <= $urandom;
         end
-        if (k == OUS_DET_LOAD_CYCLES + copy_hold[i]) begin
+        if (k == ready_at) begin
           ctl_set_ready[i] <= 1'b1;
           set_prof[i] = set_next[i];
           copy_on[i]  = 1'b0;
@@ -623,7 +626,9 @@ module tb_ous_det_eng;
     out_ob_pop = 1'b0;
     out_ob_release = 1'b0;
 
-    rst_n = 1'b0;
+    // A falling edge, so a random start state is reset too
+    rst_n = 1'b1;
+    #0.5 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #0.1 rst_n = 1'b1;
     @(posedge clk);
