@@ -122,6 +122,7 @@ module tb_ous_det_eng;
   int n_sat;
   int n_long_stalls;
   int n_timed;
+  int n_pop_release;
 
   // Active sets as the control unit would hold them
   det_profile set_prof[OUS_DET_SETS];
@@ -174,7 +175,8 @@ module tb_ous_det_eng;
         int tlast_beat;
         int r;
         j = 1 + $urandom_range(30);
-        tlast_beat = OUS_DET_WIN_BEATS * j - OUS_DET_PRE_BEATS + $urandom_range(OUS_DET_PRE_BEATS);
+        tlast_beat = OUS_DET_WIN_BEATS * j - OUS_DET_PRE_BEATS + 1 +
+            $urandom_range(OUS_DET_PRE_BEATS - 1);
         if (tlast_beat == OUS_DET_WIN_BEATS * j) begin
           n = OUS_DET_WIN * j;
           tail_full = 1'b0;
@@ -313,8 +315,11 @@ module tb_ous_det_eng;
         win_zero  <= cur.zero;
       end
       if (b == cur.end_beat) begin
-        if (cur.cancel) win_cancel <= 1'b1;
-        else begin
+        // The cancelling TLAST beat is not captured
+        if (cur.cancel) begin
+          win_cancel <= 1'b1;
+          cap_we <= 1'b0;
+        end else begin
           win_close <= 1'b1;
           win_len   <= OUS_DET_LEN_W'(cur.len);
           win_span  <= OUS_DET_SPAN_W'(cur.span);
@@ -446,25 +451,32 @@ module tb_ous_det_eng;
                ));
       end
 
-      if (popped + int'(pop_q) < pops_needed) begin
+      // The release may come with the last row's pop, as the output unit
+      // does for a window that is not its sector's last
+      if (popped < pops_needed) begin
         if (wait_left > 0) wait_left--;
-        else if (popped + int'(pop_q) < prev_rows && (sched || $urandom_range(99) < pop_pct)) begin
+        else if (popped < prev_rows && (sched || $urandom_range(99) < pop_pct)) begin
           pop_d = 1'b1;
           wait_left = sched ? 0 : stall_pick(0);
         end
-      end else if (!pop_q && counted) begin
-        if (!release_armed) begin
+      end
+      if (counted && popped + int'(pop_d) == pops_needed) begin
+        bit now = 1'b0;
+        if (pop_d) now = !head.last && !sched && $urandom_range(1);
+        else if (!release_armed) begin
           release_armed = 1'b1;
           wait_left = sched ? 0 : stall_pick(release_max);
-        end
-        if (wait_left > 0) wait_left--;
-        else begin
+          now = (wait_left == 0);
+        end else if (wait_left > 0) wait_left--;
+        else now = 1'b1;
+        if (now) begin
           release_d = 1'b1;
           check_timing(head);
           void'(flight.pop_front());
           out_state = OutRelease;
           n_delivered++;
           last_progress = cycle;
+          if (pop_d) n_pop_release++;
         end
       end
     end
@@ -694,8 +706,8 @@ module tb_ous_det_eng;
     $display(
         "%s: %0d first, %0d warm-up cut, %0d with saturation, %0d copies, %0d on a loading set",
         test_name, n_first, n_near, n_sat, n_copies, n_ready_waits);
-    $display("%s: %0d long stalls, %0d timed rows, %0d cycles", test_name, n_long_stalls, n_timed,
-             cycle);
+    $display("%s: %0d long stalls, %0d timed rows, %0d releases with the last pop, %0d cycles",
+             test_name, n_long_stalls, n_timed, n_pop_release, cycle);
     if (n_delivered == 0) fail("the run delivered no window");
     if (test_name == "schedule" && n_timed == 0) fail("the run timed no row");
     if (test_name == "sets" && n_ready_waits == 0) fail("no window waited for its set");
