@@ -355,6 +355,9 @@ forward pass issues its 80 steps              87 to 166
 LIFO reads                                    106 to 169
 LLRs written to the output buffer             110 to 173, row ``r``
                                               complete in ``113 + 4r``
+                                              and counted by
+                                              ``eng_ob_rows`` from
+                                              ``114 + 4r``
 sample buffer half freed, ``eng_take`` high   end of 166, 167
 backward pass of window ``j + 6`` on the same may start from 106, starts at
 engine                                        118
@@ -367,10 +370,13 @@ has 8 cycles after the last row of a window is written to release it before
 the engine's next forward pass waits.
 
 A window closed by the TLAST beat accepted in cycle ``x`` starts its
-backward pass in cycle ``x + 3``. A full last window (``S = Lp = 128``) then
-writes its last LLRs in cycle ``x + 138``. The slowest case is the window
-before a last window of 32 bauds, which is closed by the same TLAST beat and
-has ``S = 160``, and it writes its last LLRs in cycle ``x + 154``.
+backward pass in cycle ``x + 3``. A full last window (``S = Lp = 128``)
+then writes its last LLRs in cycle ``x + 138`` when it is alone on its
+engine. Behind a window of the same engine that is still in the output
+buffer, its forward pass waits for that window's release, so its last LLRs
+come later. The slowest case is the window before a last window of 32
+bauds, which is closed by the same TLAST beat and has ``S = 160``, and it
+writes its last LLRs in cycle ``x + 154``.
 
 Latency and throughput
 ----------------------

@@ -87,10 +87,12 @@ whose span ends on the pad baud. That includes the window before the last
 one when the last window is shorter than its warm-up, and only the last
 window delivers LLRs up to the pad. The engine of a cancelled window does
 not capture the TLAST beat that cancels it, and a TLAST beat without bauds
-is captured, as zeros, by the windows it closes. An engine that sees
-``win_open`` in cycle ``i + 1`` shows it on ``eng_take`` from cycle
-``i + 2`` at the latest, and in cycle ``i + 1`` the input unit offers no
-window to that engine.
+is captured, as zeros, by the windows it closes. A TLAST beat on beat
+``16 j - 5`` opens no window ``j``, because that window would have no baud,
+so it needs no engine and the search for the next engine does not move.
+An engine that sees ``win_open`` in cycle ``i + 1`` shows it on
+``eng_take`` from cycle ``i + 2`` at the latest, and in cycle ``i + 1`` the
+input unit offers no window to that engine.
 
 Order FIFO entry (``OUS_DET_ORDER_DEPTH`` entries), pushed when a beat that
 starts a window (``b mod 16 = 0``, with at least one baud) or a TLAST beat
@@ -100,7 +102,7 @@ is issued, one entry a cycle at most:
 field    bits  meaning
 ======== ===== ===============================================================
 win      0     the entry carries a window
-engine   3:1   the window's engine
+engine   3:1   the window's engine, meaningful only with ``win``
 end      4     the entry carries a sector end; a window in the same entry
                comes first
 tail     8:5   bauds on the TLAST beat, 0 to 8
