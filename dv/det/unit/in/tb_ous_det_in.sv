@@ -836,6 +836,7 @@ module tb_ous_det_in;
         take_mask = 1'b1;
       end
       "full": begin
+        take_mask = 1'b0;
         pop_pct = 30;
         pop_stall_pct = 30;
         pop_stall_max = 400;
@@ -845,6 +846,7 @@ module tb_ous_det_in;
         for (int i = 0; i < sectors; i++) add_sector($urandom_range(3 * OUS_DET_WIN));
       end
       "busy": begin
+        take_mask = 1'b0;
         take_pct  = 40;
         hold_max  = 600;
         grant_pct = 30;
@@ -881,7 +883,8 @@ module tb_ous_det_in;
              test_name, n_engine_waits, n_grant_waits, n_full_waits);
     $display("%s: %0d double closes, %0d resets, %0d cycles", test_name, n_double_close, n_resets,
              cycle);
-    $display("%s: %0d TLAST beats on a window's opening beat", test_name, n_no_open);
+    $display("%s: %0d TLAST beats on a window's opening beat, eng_take %s in the open cycle",
+             test_name, n_no_open, take_mask ? "low" : "left high");
     if (n_beats == 0 || n_entries == 0) fail("the run issued nothing");
     if (test_name == "full" && n_full_waits == 0) fail("the order FIFO never filled");
     if (test_name == "reset" && n_resets == 0) fail("the run made no reset");
