@@ -104,7 +104,6 @@ module tb_ous_det_eng;
   int zero_pct;
   int random_prof_pct;
   int noise_max;
-  int open_cancel_pct;
   bit sched;
   int target[3];
 

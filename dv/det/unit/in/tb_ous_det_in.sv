@@ -238,6 +238,7 @@ module tb_ous_det_in;
   // Engines as the input unit sees them: a half is held from the open to
   // some cycles after the close, and freed at once by a cancel
   logic [Engines-1:0] take_q;
+  bit take_mask;
   int halves[Engines];
   bit opened[Engines];
   longint free_at[Engines][$];
@@ -278,7 +279,6 @@ module tb_ous_det_in;
   // Values of the cycle before, for the checks at the next edge
   logic [Engines-1:0] take_prev;
   logic [Engines-1:0] open_prev;
-  bit take_mask;
   bit set_prev;
   bit zero_prev;
   bit sec_take_prev;
