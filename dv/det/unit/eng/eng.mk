@@ -7,9 +7,9 @@ DET_ENG_TOP := tb_ous_det_eng
 DET_ENG_WINDOWS ?= 160
 
 # test:seed pairs, the second list from a random register state
-DET_ENG_RUNS := random:1 random:2 random:3 lengths:4 lengths:14 stall:5 stall:15 sets:6 sets:16 \
+DET_ENG_RUNS := random:1 random:2 random:3 lengths:4 lengths:14 stall:5 stall:15 sets:6 sets:16 reset:9 reset:19 \
 	cancel:7 cancel:17 schedule:8
-DET_ENG_RAND_RUNS := random:21 stall:22 sets:23 schedule:24
+DET_ENG_RAND_RUNS := random:21 stall:22 sets:23 schedule:24 reset:25
 
 .PHONY: test-det-eng
 

@@ -524,8 +524,46 @@ module tb_ous_det_eng;
       fail("eng_ob_valid high with the engine empty");
   endtask
 
+  // Reset drops every window and empties both sets, as the control unit's
+  // own reset does
+  int n_dropped;
+  int n_resets;
+  bit reset_seen;
+
+  task automatic bench_reset();
+    n_dropped += flight.size();
+    flight.delete();
+    in_state = InIdle;
+    out_state = OutIdle;
+    open_from = -1;
+    open_to = -1;
+    pop_q = 1'b0;
+    for (int i = 0; i < OUS_DET_SETS; i++) begin
+      users[i] = 0;
+      copy_on[i] = 1'b0;
+      ever_loaded[i] = 1'b0;
+    end
+    ctl_set_ready <= '0;
+    cap_we <= 1'b0;
+    win_open <= 1'b0;
+    win_close <= 1'b0;
+    win_cancel <= 1'b0;
+    out_ob_pop <= 1'b0;
+    out_ob_release <= 1'b0;
+    last_progress = cycle;
+    reset_seen = 1'b1;
+  endtask
+
   always @(posedge clk) begin
-    if (running) begin
+    if (running && rst_n !== 1'b1) begin
+      bench_reset();
+      cycle++;
+    end else if (running) begin
+      if (reset_seen) begin
+        reset_seen = 1'b0;
+        if (eng_take !== 1'b1 || eng_ob_valid !== 1'b0)
+          fail($sformatf("eng_take %b eng_ob_valid %b after reset", eng_take, eng_ob_valid));
+      end
       out_step();
       monitor();
       in_step();
@@ -542,6 +580,14 @@ module tb_ous_det_eng;
       cycle++;
     end
   end
+
+  task automatic reset_pulse();
+    @(negedge clk);
+    #0.6 rst_n = 1'b0;
+    n_resets++;
+    repeat ($urandom_range(3, 1)) @(posedge clk);
+    #0.1 rst_n = 1'b1;
+  endtask
 
   task automatic drain();
     while (!hung && (jobs.size() > 0 || in_state != InIdle || flight.size() > 0)) @(posedge clk);
@@ -673,6 +719,15 @@ module tb_ous_det_eng;
         idle_max = 4;
         for (int i = 0; i < windows; i++) jobs.push_back(make_job(pick_kind(5)));
       end
+      "reset": begin
+        stall_pct = 10;
+        stall_max = 200;
+        for (int i = 0; i < windows; i++) jobs.push_back(make_job(pick_kind(8)));
+        while (jobs.size() > 0 && !hung) begin
+          repeat ($urandom_range(2500, 200)) @(posedge clk);
+          if (jobs.size() > 0) reset_pulse();
+        end
+      end
       "cancel": begin
         gap_pct  = 30;
         idle_max = 2;
@@ -707,11 +762,13 @@ module tb_ous_det_eng;
         test_name, n_first, n_near, n_sat, n_copies, n_ready_waits);
     $display("%s: %0d long stalls, %0d timed rows, %0d releases with the last pop, %0d cycles",
              test_name, n_long_stalls, n_timed, n_pop_release, cycle);
+    $display("%s: %0d resets, %0d windows dropped by them", test_name, n_resets, n_dropped);
     if (n_delivered == 0) fail("the run delivered no window");
     if (test_name == "schedule" && n_timed == 0) fail("the run timed no row");
     if (test_name == "sets" && n_ready_waits == 0) fail("no window waited for its set");
     if (test_name == "stall" && n_long_stalls == 0) fail("the run made no long stall");
-    if (n_windows != n_delivered + n_cancel) fail("windows lost");
+    if (n_windows != n_delivered + n_cancel + n_dropped) fail("windows lost");
+    if (test_name == "reset" && n_resets == 0) fail("the run made no reset");
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $error("TEST FAILED %s with %0d mismatches", test_name, errors);
     $finish;
