@@ -223,6 +223,7 @@ module ous_det_in (
   integer                       lane;
   integer                       eng;
   integer                       index;
+  integer                       candidate;
 
   // Bauds taken from the offered beat. Before TLAST every lane counts, and on
   // TLAST the lanes up to the first hole in TKEEP.
@@ -319,9 +320,11 @@ module ous_det_in (
       if (eng_probe >= ENGINES_WIDE) begin
         eng_probe = eng_probe - ENGINES_WIDE;
       end
-      if (!eng_found && eng_avail[eng_probe[ENG_W-1:0]]) begin
-        eng_alloc_idx = eng_probe[ENG_W-1:0];
-        eng_found = 1'b1;
+      for (candidate = 0; candidate < ENGINES; candidate = candidate + 1) begin
+        if (!eng_found && (eng_probe == candidate[ENG_W:0]) && eng_avail[candidate]) begin
+          eng_alloc_idx = candidate[ENG_W-1:0];
+          eng_found = 1'b1;
+        end
       end
     end
   end
