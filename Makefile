@@ -144,3 +144,15 @@ include dv/gate/gate.mk
 
 # Soft detector
 include dv/det/unit/ctl/ctl.mk
+
+# Deliberate test bugs of the detector, the rows of the units whose own
+# tests pass: make mutants-det DET_MUTANT_UNITS=ous_det_eng
+DET_MUTANT_TABLE := dv/mutants/det_mutants.tsv
+DET_MUTANT_UNITS ?= ous_det_ctl
+
+.PHONY: mutants-det
+mutants-det:
+	@python3 scripts/mutants.py --table $(DET_MUTANT_TABLE) run --units $(DET_MUTANT_UNITS)
+
+CI_TARGETS += test-det-ctl mutants-det
+test: test-det-ctl
