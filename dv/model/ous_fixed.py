@@ -296,6 +296,7 @@ class FixedLoop:
                 else:
                     if len(instants) <= 6 and (eight + value) >> frac > instants[-1] >> frac:
                         instants.append(eight + value)
+                        self.acquisition["moved"] = nco["delivered"] + len(instants) - 1
                     else:
                         wrap = 1
                     nco["phase"] = value + estimate
@@ -354,6 +355,7 @@ class FixedLoop:
         prev_epoch = 0
         times = []
         stamps = []
+        bauds = []
         baud_beats = []
         tracks = []
         epochs = []
@@ -382,6 +384,7 @@ class FixedLoop:
                                     centre_negative[reader])
                 times.append(8 * beat + c / one)
                 stamps.append(512 * beat + (c >> (frac - 6)))
+                bauds.append(first_baud + slot)
                 baud_beats.append(beat)
                 tracks.append(int(beat_tracking))
                 epochs.append(epoch)
@@ -405,6 +408,7 @@ class FixedLoop:
             "lms_updates": adapt[0].updates if adapt else 0,
             "times": np.array(times),
             "stamps": np.array(stamps, dtype=np.int64),
+            "bauds": np.array(bauds, dtype=np.int64),
             "steps": np.array(steps, dtype=np.int64),
             "epochs": np.array(epochs, dtype=np.int64),
             "acquisition": self.acquisition,

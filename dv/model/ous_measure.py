@@ -139,17 +139,22 @@ def _phase_and_rate(model, stamps, steps, k, one):
     return phase, float((steps[k] / one / period - 1.0) * 1e6)
 
 
-def handoff(model, stamps, steps, epochs, tracking, limit, one=1 << 22):
+def handoff(model, stamps, steps, epochs, tracking, limit, one=1 << 22, bauds=None, moved=None):
     """Acquisition's phase and frequency error against the channel.
 
-    The hand-off baud is the first one of a new epoch (the zero-phase start),
-    or the first tracking baud where there was none. The errors are read at
-    baud `limit`, the last one the requirement allows, because the NCO can
-    take a few bauds to absorb the jump through its carry, and the loop's
-    first result arrives nine beats after the hand-off. The phase error is
-    taken against the nearest true instant, since the preamble fixes the
-    phase modulo one baud, and the frequency error compares the NCO step
-    with the channel's local bit period there.
+    The hand-off baud is the baud of the written grid that the new timing
+    serves first. That is the first instant of the new epoch (the zero-phase
+    start), or the first tracking baud where there was none, unless the
+    hand-off beat delivered the moved instant itself (`moved`, its index),
+    which then comes first although it still carries the old epoch. With
+    `bauds`, the baud index of every instant, a skipped or repeated preamble
+    baud is counted as the grid counts it. The errors are read at baud
+    `limit`, the last one the requirement allows, because the NCO can take a
+    few bauds to absorb the jump through its carry, and the loop's first
+    result arrives nine beats after the hand-off. The phase error is taken
+    against the nearest true instant, since the preamble fixes the phase
+    modulo one baud, and the frequency error compares the NCO step with the
+    channel's local bit period there.
     """
     epochs = np.asarray(epochs)
     changed = np.nonzero(epochs != epochs[0])[0] if len(epochs) else []
@@ -160,8 +165,11 @@ def handoff(model, stamps, steps, epochs, tracking, limit, one=1 << 22):
         k = int(track[0])
     else:
         return {"handoff_baud": -1, "zero_phase_start": 0}
-    result = {"handoff_baud": k, "zero_phase_start": int(len(changed) > 0)}
-    result["handoff_phase"], result["handoff_ppm"] = _phase_and_rate(model, stamps, steps, k, one)
-    if k <= limit < len(stamps):
-        result["acq_phase"], result["acq_ppm"] = _phase_and_rate(model, stamps, steps, limit, one)
+    first = k if moved is None or not len(changed) else int(moved)
+    grid = np.arange(len(stamps)) if bauds is None else np.asarray(bauds)
+    result = {"handoff_baud": int(grid[first]), "zero_phase_start": int(len(changed) > 0), "epoch_index": k}
+    result["handoff_phase"], result["handoff_ppm"] = _phase_and_rate(model, stamps, steps, first, one)
+    at = np.nonzero(grid[first:] == limit)[0]
+    if result["handoff_baud"] <= limit and len(at):
+        result["acq_phase"], result["acq_ppm"] = _phase_and_rate(model, stamps, steps, first + int(at[0]), one)
     return result

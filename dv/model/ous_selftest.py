@@ -212,7 +212,8 @@ def run(dumps, designs, checks):
         model = of.FloatModel(sector, designs[str(sid)]["delay"])
         run_out = ox.FixedLoop(sector).run()
         decision = run_out["acquisition"]
-        found = om.handoff(model, run_out["stamps"], run_out["steps"], run_out["epochs"], run_out["tracking"], ACQ_BAUD)
+        found = om.handoff(model, run_out["stamps"], run_out["steps"], run_out["epochs"], run_out["tracking"], ACQ_BAUD,
+                           bauds=run_out["bauds"], moved=decision.get("moved"))
         if decision["outcome"] != "handoff" or not found["zero_phase_start"]:
             checks.check("acquisition on a clean preamble, sector %d" % sid, False, "outcome %s" % decision["outcome"])
             continue

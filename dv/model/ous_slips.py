@@ -90,7 +90,8 @@ def analyze(path, designs):
 
     real = ox.FixedLoop(sector).run()
     result["real"] = figures(model, real)
-    found = om.handoff(model, real["stamps"], real["steps"], real["epochs"], real["tracking"], ot.ACQ_BAUDS)
+    found = om.handoff(model, real["stamps"], real["steps"], real["epochs"], real["tracking"], ot.ACQ_BAUDS,
+                       bauds=real["bauds"], moved=(real["acquisition"] or {}).get("moved"))
     result["handoff"] = found.get("handoff_baud", -1)
     result["acq_phase"] = found.get("acq_phase", float("nan"))
     result["acq_ppm"] = found.get("acq_ppm", float("nan"))

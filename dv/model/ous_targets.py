@@ -157,22 +157,31 @@ def analyze(path, designs, source, compare=False, fit=True):
     if bad:
         misses.append("sector marked bad")
 
-    # Acquisition at the hand-off, against the channel's instants
-    handoff = om.handoff(model, stamps, steps, epochs, tracking, ACQ_BAUDS)
-    result.update(handoff)
-
-    # Where the jump was aimed: the moved instant of the first baud after the
-    # hand-off beat's regular instants, one step and the jump after the last
-    # of them. When the hand-off beat delivered the moved instant itself, it
-    # is the last baud before the new epoch, a step plus the jump after the
-    # one before it.
-    if handoff["zero_phase_start"] and handoff["handoff_baud"] > 0:
+    # Acquisition at the hand-off, against the channel's instants. The
+    # moved instant is where the jump was aimed: one step and the jump after
+    # the last regular instant of the hand-off beat. When the beat delivered
+    # it, it is the last instant of the old epoch and lies a step plus the
+    # jump after the one before it. The RTL's record shows that only through
+    # its stamps, so a jump within 2/64 sample of zero is taken as landing in
+    # the next beat. The Python copy knows the index.
+    moved = None
+    aimed = None
+    epochs_changed = np.nonzero(np.asarray(epochs) != epochs[0])[0] if len(epochs) else []
+    if len(epochs_changed) and epochs_changed[0] > 0:
+        k = int(epochs_changed[0])
         jump = run["acquisition"]["jump"] if registers is None else oa.wrap(registers["ACQ_PHASE"], 32)
         zone_step = min(max(sector["fields"]["step"], oc.STEP_MIN), oc.STEP_MAX)
-        k = handoff["handoff_baud"]
         aimed = stamps[k - 1] / 64.0 + (zone_step + jump) / oc.ONE
-        if k > 1 and jump < 0 and (stamps[k - 1] - stamps[k - 2]) * oc.ONE < 64 * zone_step - 2 * oc.ONE:
-            aimed = stamps[k - 1] / 64.0
+        if registers is None:
+            moved = run["acquisition"].get("moved")
+        elif k > 1 and jump < 0 and (stamps[k - 1] - stamps[k - 2]) * oc.ONE < 64 * zone_step - 2 * oc.ONE:
+            moved = k - 1
+        if moved is not None:
+            aimed = stamps[moved] / 64.0
+    bauds = run["bauds"] if registers is None else inst[:, oc.INSTANT["baud"]]
+    handoff = om.handoff(model, stamps, steps, epochs, tracking, ACQ_BAUDS, bauds=bauds, moved=moved)
+    result.update(handoff)
+    if aimed is not None:
         result["acq_aimed_phase"] = om.phase_error(model, aimed)[0]
     if not sector["fields"]["bypass"]:
         if registers is not None:
