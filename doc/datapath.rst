@@ -323,7 +323,9 @@ in a later lane than ``c_(n_0 - 1)``
 ==================================== ======= ============= ===========
 
 In the first and third rows every baud gets exactly one instant, as with a
-loop adjustment. The other two rows are the only places where the stream
+loop adjustment. In the third row the first baud that the new timing
+serves is the hand-off beat's extra instant, which still carries the old
+epoch. The other two rows are the only places where the stream
 and the written grid part. With ``m = +1`` the moved instant of baud ``k'``
 cannot be placed in this beat (its lane is taken, or the beat holds 7
 instants already), so that preamble baud gets no sample. With ``m = -1``
@@ -836,6 +838,18 @@ after beat ``s + 7``. With the settle and
 window at most 112 bauds together, ``k'`` is at most 119 at OSR 1.25, and
 the first baud served after the jump is at most 120, which is the
 deadline with no margin when ``m = +1``.
+
+With two readers the hand-off beat comes a beat later, so ``k'`` can reach
+``k_a + 1 + 16 / S_z``, and the window must be chosen against the count
+itself. The deadline is compared with ``b0(t + 1)``, which is at least
+``k'``, but the first baud served is ``k' + m``, one more than ``b0(t + 1)``
+when ``c = 0`` and the jump skips a baud. To have the new timing in place
+by baud ``D``, software sets ``DL`` to ``D`` and picks a window whose
+``b0(t + 1)`` on the earliest hand-off beat is at most ``D - 1``. For
+example, at OSR 1.535 a 112-baud window from baud 0 ends in beat
+``s + 21``, and the two-reader hand-off beat ``s + 22`` has
+``b0 = 120``. A jump that skips baud 120 then serves baud 121 first,
+although the deadline of 120 is met. A 96-baud window gives ``b0 = 105``.
 
 Packer and FIFO (ous_pck)
 -------------------------

@@ -285,11 +285,16 @@ def handoff_count(rstep, step, settle, window, block_code, late):
 
 def two_reader_window(rstep, settle):
     """Longest window of whole blocks whose two-reader hand-off, a beat after
-    the window, still meets the deadline, and the lag of about half its blocks."""
+    the window, still meets the deadline, and the lag of about half its blocks.
+
+    The first baud that the new timing serves can be one past the count, when
+    the jump skips a preamble baud (m = +1), so the count must stay below the
+    deadline.
+    """
     step = max(min(-(-(1 << 46) // rstep), STEP_MAX), STEP_MIN)
     block = 4 << min(ACQ_BLOCK_CODE, 2)
     window = ACQ_WINDOW
-    while window > 2 * block and handoff_count(rstep, step, settle, window, ACQ_BLOCK_CODE, 1) > ACQ_DEADLINE:
+    while window > 2 * block and handoff_count(rstep, step, settle, window, ACQ_BLOCK_CODE, 1) + 1 > ACQ_DEADLINE:
         window -= block
     return window, min(ACQ_LAG, (window // block + 1) // 2)
 
