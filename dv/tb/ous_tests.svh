@@ -1562,6 +1562,7 @@ class ous_tests;
       "random_2r": t_random_2r();
       "acq_2r": t_acq_2r();
       "acq_asperity_2r": t_acq_asperity_2r();
+      "acq_deadline_2r": t_acq_deadline_2r();
       "lms_hold_2r": t_lms_hold_2r();
       "lms_snap_2r": t_lms_snap_2r();
       "zone_switch_2r": t_zone_switch_2r();

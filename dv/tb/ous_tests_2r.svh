@@ -337,13 +337,13 @@
   // so the jump must still land on the bit centres.
 
   function void queue_preamble_pair(int count, real spb, real first, real delay[2],
-                                    real amplitude[2]);
+                                    real amplitude[2], real pw50 = 2.0);
     bit [47:0] made[$];
     env.adc.queue.delete();
     env.adc.queue_second.delete();
-    preamble_beats(count, spb, 2.0, first + delay[0], amplitude[0], 400, 64, 0.0, made);
+    preamble_beats(count, spb, pw50, first + delay[0], amplitude[0], 400, 64, 0.0, made);
     foreach (made[m]) env.adc.queue.push_back(made[m]);
-    preamble_beats(count, spb, 2.0, first + delay[1], amplitude[1], 400, 64, 0.0, made);
+    preamble_beats(count, spb, pw50, first + delay[1], amplitude[1], 400, 64, 0.0, made);
     foreach (made[m]) env.adc.queue_second.push_back(made[m]);
   endfunction
 
@@ -383,7 +383,8 @@
   // after the zone step's instants, with an optional burst on one reader
   // `burst_at` beats after the start beat. Returns the model's record.
   task acq_sector_pair(bit [23:0] zone_step, real aim, int beats, real delay[2], real amplitude[2],
-                       int burst_reader, int burst_at, output int record, input int burst_beats = 1);
+                       int burst_reader, int burst_at, output int record, input int burst_beats = 1,
+                       input real pw50 = 2.0);
     longint start_phase;
     longint step;
     real spb;
@@ -397,7 +398,7 @@
     spb = step_real(zone_step);
     first = step_real(start_phase) + (aim - 0.5) * spb + real'(lead * OUS_LANES);
     while (first > 4.0 * spb) first -= 4.0 * spb;
-    queue_preamble_pair(lead + beats + 2, spb, first, delay, amplitude);
+    queue_preamble_pair(lead + beats + 2, spb, first, delay, amplitude, pw50);
     if (burst_at >= 0) burst_on(burst_reader, lead + burst_at, burst_beats);
     records_before = env.sb.dp.acq.sectors.size();
     reader_holds = '{0, 0};
@@ -415,15 +416,6 @@
       expect_equal(env.sb.dp.acq.sectors[record].start_phase, start_phase,
                    "start phase predicted for the preamble");
   endtask
-
-  // Two-reader hand-off beat from the plan: the combination of the readers
-  // takes a stage, so the earliest is the beat after the window's last
-  function int handoff_beat_2r(acq_plan plan);
-    int t;
-    t = (plan.window_beat + 1 > OUS_ACQ_MIN_BEATS) ? plan.window_beat + 1 : OUS_ACQ_MIN_BEATS;
-    while (plan.hold.exists(t)) t++;
-    return t;
-  endfunction
 
   // The record used both readers, each demodulated at its own offset
   function void check_readers(ous_acq_sector r, ous_zone_cfg cfg, string what);
@@ -446,9 +438,9 @@
   endfunction
 
   // Hand-off at OSR 1.25, 2.00 and 3.33 with reader offsets of both signs
-  // and unequal amplitudes. The deadline is baud 120; at OSR 1.25 the
-  // window is 80 bauds, because the two-reader hand-off comes a beat after
-  // the window and a 96-baud window would pass the deadline there.
+  // and unequal amplitudes. The deadline is baud 120, and each window is
+  // the longest up to 96 bauds that meets it by the rule, 80 bauds at
+  // OSR 1.25 because the two-reader hand-off comes a beat after the window.
   task t_acq_2r();
     bit [23:0] steps[3];
     real aims[3];
@@ -461,12 +453,13 @@
     ous_acq_sector r;
     acq_plan plan;
     int record;
+    int served;
     string what;
     bit [31:0] v;
     steps = '{STEP_125, STEP_200, STEP_333};
     aims = '{0.27, -0.31, 0.44};
     offsets = '{'{-40, 72}, '{100, -90}, '{-128, 127}};
-    windows = '{80, 96, 96};
+    foreach (steps[s]) windows[s] = window_for(steps[s], 16, 4, 120, 96);
     lags = '{2, 3, 3};
     amplitude = '{22.0, 17.0};
     foreach (steps[s]) begin
@@ -491,9 +484,9 @@
       acq_verdict(1'b0, what);
       if (r == null) continue;
       check_readers(r, cfg, what);
-      expect_equal(r.handoff_beat - acq_start_beat, handoff_beat_2r(plan), {what, ": hand-off beat"});
-      expect_true(r.handoff_bidx <= 120, $sformatf("%s: hand-off baud %0d after the deadline", what,
-                                                   r.handoff_bidx));
+      expect_equal(r.handoff_beat - acq_start_beat, plan.handoff_beat(), {what, ": hand-off beat"});
+      served = r.handoff_bidx + int'($signed(v[OUS_AS_WRAP_LSB+:OUS_AS_WRAP_W]));
+      expect_true(served <= 120, $sformatf("%s: first baud served %0d", what, served));
       check_aim(r, steps[s], aims[s], what);
       expect_true(r.step_estimate > steps[s] - steps[s] / 2000 &&
                   r.step_estimate < steps[s] + steps[s] / 2000, {what, ": step estimate off by 500 ppm"});
@@ -567,7 +560,7 @@
       check_readers(r, cfg, what);
       compare_plan(r, plan, what);
       expect_equal(r.blocks_discarded, plan.discarded, {what, ": blocks discarded"});
-      expect_equal(r.handoff_beat - acq_start_beat, handoff_beat_2r(plan), {what, ": hand-off beat"});
+      expect_equal(r.handoff_beat - acq_start_beat, plan.handoff_beat(), {what, ": hand-off beat"});
       if (s == 2)
         expect_true(r.handoff_beat - acq_start_beat > burst_at[s] + 1 + hangover, {
                     what, ": hand-off inside the hold"});
@@ -575,6 +568,70 @@
       $display("MEASURE acq asperity 2r: reader %0d, step %06h, %0d blocks discarded, window end beat s + %0d, hand-off beat s + %0d",
                burst_reader[s], steps[s], r.blocks_discarded, r.window_beat - acq_start_beat,
                r.handoff_beat - acq_start_beat);
+    end
+  endtask
+
+  // The zone of target sector 775 (seed 100775: OSR 1.471, PW50/T 2.56,
+  // reader offsets 91 and 116, reader 1 at 0.808 of reader 0), whose first
+  // baud after the jump was 121. With its 112-baud window from baud 0 the
+  // hand-off beat has a nominal count of 120, which meets the deadline, and
+  // a jump that skips a preamble baud then serves baud 121 first. The window
+  // that the rule picks must hand off in time with the same jump.
+  task t_acq_deadline_2r();
+    localparam bit [23:0] Step = 24'h5E24DD;
+    localparam int Deadline = 120;
+    int windows[2];
+    real delay[2];
+    real amplitude[2];
+    real aim;
+    ous_zone_cfg cfg;
+    ous_acq_sector r;
+    acq_plan plan;
+    int record;
+    int lag;
+    int count;
+    int wrap;
+    int served;
+    string what;
+    bit [31:0] v;
+    aim = -0.45;
+    windows = '{112, window_for(Step, 0, 4, Deadline, 112)};
+    expect_true(windows[1] < windows[0], "the rule kept the 112-baud window");
+    delay = '{91.0 / 64.0, 116.0 / 64.0};
+    amplitude = '{22.0, 22.0 * 0.808};
+    foreach (windows[w]) begin
+      what = $sformatf("window of %0d bauds", windows[w]);
+      lag = (windows[w] / 16 + 1) / 2;
+      cfg = acq_zone(Step, 0, windows[w], 2, lag, Deadline);
+      cfg.offset = '{9'sd91, 9'sd116};
+      joint_centre(cfg, 155, 125);
+      install_zone(w, cfg);
+      env.select_zone(w);
+      env.regs.clear_status();
+      plan = new(Step, 0, windows[w], 4, lag);
+      plan.hold.delete();
+      plan.run();
+      count = plan.nominal_bauds(plan.handoff_beat(), Step);
+      acq_sector_pair(Step, aim, 60, delay, amplitude, 0, -1, record, 1, 2.56);
+      r = handoff_record(record, what);
+      env.regs.read(OUS_REG_ACQ_STEP, v);
+      wrap = int'($signed(v[OUS_AS_WRAP_LSB+:OUS_AS_WRAP_W]));
+      acq_verdict(1'b0, what);
+      if (r == null) continue;
+      check_readers(r, cfg, what);
+      expect_equal(r.handoff_beat - acq_start_beat, plan.handoff_beat(), {what, ": hand-off beat"});
+      expect_equal(r.nominal_bauds, count, {what, ": nominal count of the hand-off beat"});
+      served = r.handoff_bidx + wrap;
+      expect_true(r.handoff_bidx <= count && served <= count + 1, $sformatf(
+                  "%s: first baud served %0d, nominal count %0d", what, served, count));
+      what = $sformatf("%s, nominal count %0d, first baud served %0d", what, count, served);
+      if (w == 0)
+        expect_true(count == Deadline && served == Deadline + 1, {what, ", not sector 775"});
+      else expect_true(count < Deadline && served <= Deadline, {what, ", past the deadline"});
+      check_aim(r, Step, aim, what);
+      $display(
+          "MEASURE acq deadline 2r: window %0d, beat s + %0d, count %0d, k' %0d, m %0d, served %0d",
+          windows[w], r.handoff_beat - acq_start_beat, count, r.handoff_bidx, wrap, served);
     end
   endtask
 
@@ -939,7 +996,7 @@
         plan = new(STEP_200, 16, 96, 4, 3);
         plan.hold.delete();
         plan.run();
-        burst_at = handoff_beat_2r(plan);
+        burst_at = plan.handoff_beat();
       end
       acq_sector_pair(STEP_200, 0.2, lengths[c], delay, amplitude, 1, burst_at, record, 20);
       if (record < 0) ous_report::error(name, {what, ": the model made no acquisition record"});

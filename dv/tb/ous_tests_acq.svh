@@ -293,14 +293,46 @@
     endfunction
 
     // Hand-off beat: the first beat from the window end, and at least 8
-    // beats after the start, without hold
+    // beats after the start, without hold. The combination of two readers
+    // takes a stage, so their earliest is the beat after the window's last.
     function int handoff_beat();
       int t;
-      t = (window_beat > OUS_ACQ_MIN_BEATS) ? window_beat : OUS_ACQ_MIN_BEATS;
+      t = window_beat + ((OUS_TB_READERS > 1) ? 1 : 0);
+      if (t < OUS_ACQ_MIN_BEATS) t = OUS_ACQ_MIN_BEATS;
       while (hold.exists(t)) t++;
       return t;
     endfunction
+
+    // Nominal bauds before beat t + 1, as the deadline counts them
+    function int nominal_bauds(int t, bit [23:0] step);
+      longint phase;
+      int bauds;
+      int count;
+      phase = 0;
+      bauds = 0;
+      for (int b = 0; b <= t; b++) begin
+        count = 0;
+        for (int j = 0; j < OUS_LANES; j++)
+        if (phase + longint'(j) * longint'(step) < EIGHT) count++;
+        bauds += count;
+        phase = phase + longint'(count) * longint'(step) - EIGHT;
+      end
+      return bauds;
+    endfunction
   endclass
+
+  // Longest window of whole blocks, up to `longest`, whose first baud served
+  // after the jump is at most `deadline` on this top. That baud can be one
+  // past the nominal count when the jump skips a baud.
+  function int window_for(bit [23:0] step, int settle, int lb, int deadline, int longest);
+    acq_plan plan;
+    for (int window = longest; window > (2 << lb); window -= 1 << lb) begin
+      plan = new(step, settle, window, lb, 1);
+      plan.run();
+      if (plan.nominal_bauds(plan.handoff_beat(), step) + 1 <= deadline) return window;
+    end
+    return 2 << lb;
+  endfunction
 
   // Overwrite queued beats with a full-scale burst; the asperity detector
   // flags each burst beat and the one after it, then its hangover
