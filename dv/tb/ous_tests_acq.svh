@@ -170,27 +170,41 @@
   endtask
 
   // Hand-off by baud 120 at the extreme steps, with the jump and the step
-  // estimate against the preamble that was sent (DR-2)
+  // estimate against the preamble that was sent (DR-2). Each window is the
+  // longest up to 96 bauds that meets the deadline on this top by the rule.
   task t_acq_latency();
     bit [23:0] steps[3];
     real offsets[3];
     ous_acq_sector r;
+    acq_plan plan;
     int record;
+    int window;
+    int count;
+    int served;
     real error;
+    bit [31:0] v;
     steps = '{STEP_125, STEP_200, STEP_333};
     offsets = '{0.31, -0.22, 0.12};
     foreach (steps[s]) begin
-      install_zone(s, acq_zone(steps[s]));
+      window = window_for(steps[s], 16, 4, 120, 96);
+      install_zone(s, acq_zone(steps[s], 16, window, 2, 3, 120));
       env.select_zone(s);
       env.regs.clear_status();
+      plan = new(steps[s], 16, window, 4, 3);
+      plan.run();
+      count = plan.nominal_bauds(plan.handoff_beat(), steps[s]);
       acq_sector(steps[s], offsets[s], 60 + 20 * s, 400, 0.0, 2.0, 0.0, 6, record);
       r = handoff_record(record, $sformatf("OSR step %06h", steps[s]));
+      env.regs.read(OUS_REG_ACQ_STEP, v);
       acq_verdict(1'b0, $sformatf("OSR step %06h", steps[s]));
       if (r == null) continue;
-      expect_true(r.handoff_bidx >= 16 + 96 && real'(r.handoff_bidx) <= 16.0 + 96.0 + 1.0 + 8.0 /
-                  step_real(steps[s]), $sformatf("hand-off baud %0d outside the window end's beat",
-                                                 r.handoff_bidx));
-      expect_true(r.handoff_bidx <= 120, "hand-off after baud 120");
+      expect_equal(r.handoff_beat - acq_start_beat, plan.handoff_beat(), "hand-off beat");
+      expect_equal(r.nominal_bauds, count, "nominal count of the hand-off beat");
+      expect_true(
+          r.handoff_bidx >= 16 + window && r.handoff_bidx <= count, $sformatf(
+          "hand-off baud %0d before the window end or past the count %0d", r.handoff_bidx, count));
+      served = r.handoff_bidx + int'($signed(v[OUS_AS_WRAP_LSB+:OUS_AS_WRAP_W]));
+      expect_true(served <= 120, $sformatf("first baud served %0d after baud 120", served));
       error = wrap_bauds(real'(r.jump) / real'(steps[s]) - offsets[s]);
       $display("MEASURE acq latency: step %06h hand-off baud %0d, jump %0.4f T for %0.4f T, step %0.1f ppm",
                steps[s], r.handoff_bidx, real'(r.jump) / real'(steps[s]), offsets[s],
@@ -392,8 +406,10 @@
 
   // Hold on the beat that would hand off. In one reader that beat holds
   // the last sample of the window, so the window loses that block, grows
-  // by one, and the hand-off waits for the first beat without hold.
-  // Then a hold that outlasts the deadline fails the sector. (DR-4)
+  // by one, and the hand-off waits for the first beat without hold. Two
+  // readers hand off a beat after the window, so there the hold only
+  // defers the hand-off. Then a hold that outlasts the deadline fails the
+  // sector. (DR-4)
   task t_acq_hold();
     ous_acq_sector r;
     acq_plan plan;
@@ -476,11 +492,13 @@
 
   // An asperity in mid-preamble at each extreme step: the blocks under
   // hold are discarded and the window grows by whole blocks (requirements
-  // corner case)
+  // corner case). The grown window of two readers at OSR 1.25 hands off at
+  // a nominal count of 166, so the deadline sits at 200.
   task t_acq_asperity();
     ous_acq_sector r;
     acq_plan plan;
     int record;
+    int count;
     real error;
     real offsets[3];
     bit [23:0] steps[3];
@@ -490,11 +508,12 @@
     burst_at = '{8, 12, 20};
     env.regs.write(OUS_REG_TA_CTRL, {8'h0, 8'd2, 6'h0, 10'd150});
     foreach (steps[s]) begin
-      install_zone(s, acq_zone(steps[s]));
+      install_zone(s, acq_zone(steps[s], 16, 96, 2, 3, 200));
       env.select_zone(s);
       plan = new(steps[s], 16, 96, 4, 3);
       burst_hold(plan, burst_at[s], 1, 2);
       plan.run();
+      count = plan.nominal_bauds(plan.handoff_beat(), steps[s]);
       acq_sector_burst(steps[s], offsets[s], 100, burst_at[s], 1, record);
       r = handoff_record(record, "asperity in the preamble");
       acq_verdict(1'b0, "asperity in the preamble");
@@ -502,8 +521,10 @@
       compare_plan(r, plan, $sformatf("asperity at step %06h", steps[s]));
       expect_equal(r.handoff_beat - acq_start_beat, plan.handoff_beat(), "hand-off beat");
       expect_equal(r.blocks_discarded, plan.discarded, "blocks discarded");
-      expect_true(r.handoff_bidx > 112 && r.handoff_bidx <= 160, $sformatf(
-                  "hand-off baud %0d after a discarded block", r.handoff_bidx));
+      expect_equal(r.nominal_bauds, count, "nominal count of the hand-off beat");
+      expect_true(
+          r.handoff_bidx > 16 + 96 && r.handoff_bidx <= count, $sformatf(
+          "hand-off baud %0d after a discarded block, nominal count %0d", r.handoff_bidx, count));
       error = wrap_bauds(real'(r.jump) / real'(steps[s]) - offsets[s]);
       expect_true(error < 0.04 && error > -0.04, $sformatf(
                   "jump %0.4f T after an asperity, preamble needs %0.4f T",
@@ -642,7 +663,8 @@
   endtask
 
   // The acquisition rules run here on planned beats of a transparent zone
-  // (equalizer output four times the ADC code), for stimulus planning only
+  // (equalizer output four times the ADC code, the same beats on both
+  // readers of ous_2r), for stimulus planning only
   function ous_acq_sector offline_acquisition(ous_zone_cfg cfg, bit [47:0] made[$],
                                               longint start_phase, int lead, int beats);
     ous_acq_model model;
@@ -650,7 +672,7 @@
     ous_beat b;
     bit [31:0] stage[OUS_ZONE_WORDS];
     ous_acq_sector sector;
-    model = new();
+    model = new(OUS_TB_READERS);
     foreach (stage[w]) stage[w] = cfg.word(w);
     for (int k = 0; k <= lead + beats && k < made.size(); k++) begin
       b = new();
@@ -659,7 +681,7 @@
       else if (k > lead && k < lead + beats) b.sf = 4'b0100;
       else if (k == lead + beats) b.sf = 4'b0010;
       for (int i = 0; i < OUS_LANES; i++) b.fse_y[i] = 4 * int'($signed(made[k][6*i+:6]));
-      model.process(b, stage);
+      model.process(b, stage, b);
       list.push_back(b);
     end
     if (model.sectors.size() == 0) return null;

@@ -9,10 +9,10 @@
     read_snapshot(taps);
   endtask
 
-  task read_snapshot(output int taps[OUS_FSE_TAPS]);
+  task read_snapshot(output int taps[OUS_FSE_TAPS], input int reader = 0);
     bit [31:0] v;
     for (int w = 0; w < OUS_LMS_TAP_WORDS; w++) begin
-      env.regs.read(OUS_REG_LMS_TAP0 + 12'(4 * w), v);
+      env.regs.read(OUS_REG_LMS_TAP0 + 12'(reader) * OUS_LMS_TAP_STRIDE + 12'(4 * w), v);
       taps[2*w] = int'(ous_sext(longint'(v[9:0]), OUS_TAP_W));
       taps[2*w+1] = int'(ous_sext(longint'(v[25:16]), OUS_TAP_W));
     end
@@ -102,21 +102,30 @@
   // Register view: reset values, access errors and the snapshot handshake
   task t_lms_regs();
     bit [31:0] v;
+    bit [11:0] address;
     bit slverr;
     int taps[OUS_FSE_TAPS];
     int loaded[OUS_FSE_TAPS];
     ous_zone_cfg cfg;
 
+    // Snapshot words of both readers, LMS_TAP1 unmapped in ous_1r
     env.regs.read(OUS_REG_LMS_SNAP, v);
     expect_equal(v, 0, "LMS_SNAP after reset");
-    read_snapshot(taps);
-    foreach (taps[m]) expect_equal(taps[m], 0, $sformatf("LMS_TAP tap %0d after reset", m));
-    for (int w = 0; w < OUS_LMS_TAP_WORDS; w++) begin
-      env.apb.access(1'b1, OUS_REG_LMS_TAP0 + 12'(4 * w), $urandom(), 4'hF, v, slverr);
-      expect_true(slverr, "no PSLVERR on a write to LMS_TAP");
-      env.apb.access(1'b0, OUS_REG_LMS_TAP0 + OUS_LMS_TAP_STRIDE + 12'(4 * w), 0, 0, v, slverr);
-      expect_true(slverr, "no PSLVERR on a read of LMS_TAP1 in ous_1r");
+    for (int reader = 0; reader < OUS_TB_READERS; reader++) begin
+      read_snapshot(taps, reader);
+      foreach (taps[m])
+      expect_equal(taps[m], 0, $sformatf("reader %0d tap %0d after reset", reader, m));
     end
+    for (int w = 0; w < OUS_LMS_TAP_WORDS; w++)
+      for (int reader = 0; reader < 2; reader++) begin
+        address = OUS_REG_LMS_TAP0 + 12'(reader) * OUS_LMS_TAP_STRIDE + 12'(4 * w);
+        env.apb.access(1'b1, address, $urandom(), 4'hF, v, slverr);
+        expect_equal(slverr, !env.sb.ctl.legal(address, 1'b1, 4'hF), $sformatf(
+                     "PSLVERR of a write to 0x%03h", address));
+        env.apb.access(1'b0, address, 0, 0, v, slverr);
+        expect_equal(slverr, !env.sb.ctl.legal(address, 1'b0, 4'h0), $sformatf(
+                     "PSLVERR of a read of 0x%03h", address));
+      end
 
     // Taps of a loaded zone, at once, then a pending request and its cancel
     cfg = lms_zone(2000, 200, 1'b1);
@@ -129,6 +138,11 @@
     snap_now(taps);
     zone_taps(cfg, loaded);
     expect_equal(taps_differ(taps, loaded), 0, "taps after a short sector differ from the zone");
+    for (int reader = 1; reader < OUS_TB_READERS; reader++) begin
+      read_snapshot(taps, reader);
+      expect_equal(taps_differ(taps, loaded), 0, $sformatf(
+                   "reader %0d taps differ from the zone", reader));
+    end
     env.regs.read(OUS_REG_LMS_SNAP, v);
     expect_equal(v[OUS_SNAP_DONE], 1, "DONE after a snapshot");
     env.regs.write(OUS_REG_LMS_SNAP, 32'h3);
@@ -148,8 +162,11 @@
     env.drain();
     env.regs.read(OUS_REG_LMS_SNAP, v);
     expect_equal(v[2:0], 3'b100, "LMS_SNAP after the end beat");
-    read_snapshot(taps);
-    expect_equal(taps_differ(taps, loaded), 0, "end-beat snapshot differs from the zone");
+    for (int reader = 0; reader < OUS_TB_READERS; reader++) begin
+      read_snapshot(taps, reader);
+      expect_equal(taps_differ(taps, loaded), 0, $sformatf(
+                   "end-beat snapshot of reader %0d differs from the zone", reader));
+    end
     report_only();
   endtask
 
