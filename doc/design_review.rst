@@ -21,7 +21,7 @@ DR-1  A zone switch from OSR 3.33 to 1.25  high     The NCO is the only writer o
       wrong.                                                                              and reader offsets back to
                                                                                           back); itp unit ``epoch``
 DR-2  Acquisition at OSR 1.25 reached the  high     Feed-forward acquisition ahead of     top-level ``acq_latency``
-      stream near baud 170, and the                 the 20-beat look-ahead delay, with    (hand-off by baud 120 at OSR
+      stream near baud 170, and the                 the 20-beat look-ahead delay, with    on both tops (hand-off by baud 120 at OSR
       projection baud was unknown.                  the hand-off at a fixed NCO baud.     1.25, 2.0 and 3.33) and
                                                                                           ``acq_fields``; ous_2r
                                                                                           ``acq_2r`` (the same with
@@ -33,7 +33,7 @@ DR-3  Detector sums of beats made before   high     Epoch tag on every beat; the
                                                     results.                              (a jump of exactly T/2); itp
                                                                                           unit ``epoch``; model
                                                                                           self-test
-DR-4  Hold between window end and          high     Hold wins, the hand-off is deferred   top-level ``acq_hold`` (hold
+DR-4  Hold between window end and          high     Hold wins, the hand-off is deferred   top-level ``acq_hold`` on both tops (hold
       hand-off either broke the coast               and the jump re-projected; past the   on the beat that would hand
       invariant or lost the estimate.               deadline acquisition fails.           off, hold after an early
                                                                                           window, hold past the
@@ -92,7 +92,7 @@ R2-2  Hold on the start beat kept the old  high     The start-beat load of the z
       the wrong instants.                           beat is exempt from the coast rule.
 R2-3  One asperity in mid-preamble left    high     Blocks are numbered through a gap,    top-level ``acq_gap`` (B = 16,
       no block pair L apart, and the                valid blocks L apart pair up, the     W = 96, L = 3, hold over block
-      phase was projected from the wrong            window extends until enough pairs     3) and ``acq_asperity``;
+      phase was projected from the wrong            window extends until enough pairs     3) and ``acq_asperity`` on both tops;
       centre.                                       exist, and the phase is projected     ous_2r ``acq_asperity_2r``
                                                     from the mean accepted position.      (asperity on one reader); acq
                                                                                           unit ``hold``
@@ -226,6 +226,16 @@ because the bad flag reached the packer   so it meets the end beat.
 The LMS hold checker froze the taps for   The checker takes the update delay of    ous_2r
 the one-reader delay on ous_2r, where an  its variant.                             ``lms_hold_2r``
 earlier update may still land.
+In the two-reader target set 19 sectors   The harness takes the hand-off at the    ous_2r
+were measured as handing off at baud      first baud of the written grid that the  ``acq_deadline_2r``
+121. The measurement took the first baud  new timing serves, and picks each        (the zone of sector
+of the new epoch, which the moved instant two-reader window so that the nominal    775, m = +1, with its
+of a hand-off beat precedes, so those     count of its hand-off beat is below the  old and its new
+served baud 120. One sector whose jump    deadline, because a skip serves one      window), ``acq_2r``,
+skipped baud 120 (m = +1) served 121 and  baud more.                               ``acq_latency``;
+was counted as 120. Its hand-off beat                                              ``make targets-2r-full TGT2_BYPASS=0``
+had a nominal count of 120, which met
+the deadline.
 CI stopped when a tool it uses was        ``.ci/run`` installs each missing tool   every CI run
 missing instead of installing it.         from Debian's packages or PyPI, and
                                           fails only when an install fails.

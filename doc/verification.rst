@@ -130,11 +130,11 @@ make target          what runs                      checks
                                                     against an independent model
 ``test-pck``         22 unit runs of ous_pck        every stream beat and event against an
                                                     independent model
-``test-top-2r``      29 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
-                     its own tests, 16 ous_1r
+``test-top-2r``      34 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
+                     its own 13 tests, 20 ous_1r
                      tests and one run from a
                      random register state
-``test-top-2r-full`` 43 runs of ous_2r: those of    as above (not in CI)
+``test-top-2r-full`` 53 runs of ous_2r: those of    as above (not in CI)
                      ``test-top-2r`` and the
                      ous_1r tests other than the
                      LMS and acquisition tests,
@@ -327,8 +327,10 @@ step_sat       the step register driven into both limits
 weak_sector    a third-amplitude sector after a strong one: no hold, and the gain
                loop levels it
 random         random sectors, zones, backpressure and register traffic
-lms_regs       LMS_SNAP and LMS_TAP reset values, errors, a snapshot at once and
-               at an end beat, cancel and strobes
+lms_regs       LMS_SNAP and the LMS_TAP words of every reader of the top: reset
+               values, the errors of writes and of LMS_TAP1 reads as the model's
+               decode gives them, a snapshot at once and at an end beat, cancel
+               and strobes
 lms_pw50       the same readback sector (PW50/T 2.6, taps designed for 1.6) with
                fixed taps and with LMS; LMS must end 1 dB above the fixed taps and
                its lead must grow by 0.5 dB within the sector
@@ -338,28 +340,33 @@ lms_off        LMS_EN clear: snapshots in mid-sector and at the end beat equal t
                zone's taps
 lms_zone       four sectors over two LMS zones and a zone-error sector: every
                sector starts from its zone's taps
-acq_latency    hand-off by baud 120 at OSR 1.25, 2.0 and 3.33: the hand-off baud
-               within one beat of the window end, the jump within 0.04 T of the
-               phase the generated preamble needs, the step within 500 ppm
+acq_latency    hand-off by baud 120 at OSR 1.25, 2.0 and 3.33, each with the
+               longest window up to 96 bauds that meets the deadline on its top:
+               the hand-off beat and its nominal count as planned from the rules,
+               the first baud served (``k' + m``) by 120, the jump within 0.04 T
+               of the phase the generated preamble needs, the step within 500 ppm
 acq_jump       jumps of -0.45 T and +0.45 T with a hot loop: no loop result from
                before the jump reaches the NCO, the slicer drops the one detector
                pair that straddles the epoch change, results after it apply
-acq_hold       hold on the beat that would hand off: the window grows by a block
-               and the hand-off lands on the beat worked out from the rules, with
+acq_hold       hold on the beat that would hand off: on one reader the window grows
+               by a block, on two the hand-off is only deferred, and it lands on
+               the beat worked out from the rules for the top, with
                the jump still right; a window that ends before beat s + 8 and hold
                from s + 8: the hand-off waits for the first beat without hold and
                the jump is projected there; then a hold past the deadline:
                ACQ_FAIL, bad TLAST, ``irq``, cleared by W1C
 acq_asperity   an asperity in mid-preamble at OSR 1.25, 2.0 and 3.33: the blocks
-               under hold are discarded, the window and pairs match the rules, the
-               jump stays within 0.04 T
+               under hold are discarded, the window, pairs, hand-off beat and its
+               nominal count match the rules for the top, the jump stays within
+               0.04 T. The deadline is baud 200, because the grown window of two
+               readers at OSR 1.25 hands off at a nominal count of 166
 acq_gap        B = 16, W = 96, L = 3 with hold over block 3 alone: pairs 4-1, 5-2
                and 7-4, seven accepted blocks, hand-off after block 7
 acq_half       a phase error of exactly half a baud at OSR 3.33 and 1.25, and at
                a step of 3.5 where the jump is so late that the next beat starts
                a step earlier, m = -1 (the reference phase and settle are chosen
-               from a planning run of the model): the jump is +S_a/2, also in
-               ACQ_PHASE
+               from a planning run of the model with the top's readers): the jump
+               is +S_a/2, also in ACQ_PHASE
 acq_none       no preamble: failure on the magnitude, ACQ_FAIL, bad TLAST, ``irq``,
                no jump, the NCO keeps the zone step
 acq_short      sectors of 1, 12 and 27 beats end before the hand-off: the failure
@@ -455,8 +462,15 @@ random_2r       random sectors as ``random``, with random offsets, amplitudes,
 acq_2r          hand-off at OSR 1.25, 2.0 and 3.33 with reader offsets of both
                 signs (up to -128 and +127) and unequal amplitudes: the model's
                 demodulator shift of each reader, the hand-off on the beat after
-                the window's last as planned from the rules, by baud 120, the jump
-                within 0.04 T of the preamble and the step within 500 ppm
+                the window's last as planned from the rules, the first baud
+                served by 120, the jump within 0.04 T of the preamble and the
+                step within 500 ppm
+acq_deadline_2r the zone of target sector 775 (step 0x5E24DD, PW50/T 2.56, reader
+                offsets 91 and 116, reader 1 at 0.808), transparent, with a jump
+                of -0.45 T: the 112-baud window from baud 0 hands off at a
+                nominal count of 120 and the skip serves baud 121 first; the
+                window the rule picks (96 bauds) serves its first baud by 120.
+                Beats, counts and ``m`` come from the plan and the model
 acq_asperity_2r an asperity on reader 1 at OSR 2.0 and on reader 0 at OSR 3.33
                 in mid-preamble: the blocks under hold, pairs, window and hand-off
                 beat as planned; then hold on reader 1 from the beat after the
@@ -465,7 +479,7 @@ acq_asperity_2r an asperity on reader 1 at OSR 2.0 and on reader 0 at OSR 3.33
 acq_fail_2r     the three failure causes with reader offsets (no preamble, a
                 sector that ends first, hold on reader 1 past the deadline):
                 ACQ_FAIL, ``irq``, the failure bit of ACQ_STEP, and a bad sector
-                on the TLAST beat and in SECTOR_INFO (fails, see the known issues)
+                on the TLAST beat and in SECTOR_INFO
 lms_hold_2r     two Lorentzian sectors with acquisition and LMS on, full-scale
                 beats on reader 1, then on reader 0, in tracking: both equalizers
                 must skip updates for hold, each must make over 100 updates, the
@@ -489,15 +503,20 @@ late. The zone offset of reader ``r`` is ``64 d_r``, so both banks read the
 track at the NCO instants and the jump must still land on the bit centres.
 The hand-off beat is planned from the acquisition rules as for one reader
 and moved one beat later, because the two readers' phasors are combined in
-a stage of their own. At OSR 1.25 ``acq_2r`` uses an 80-baud window, so that
-the hand-off meets the deadline of baud 120.
+a stage of their own. Where a test needs the hand-off by baud 120, it takes
+the longest window whose nominal count on that beat is at most 119, since a
+jump that skips a baud serves one baud past the count (datapath
+specification, Latencies). At OSR 1.25 ``acq_2r`` and ``acq_latency`` get
+80 bauds after a settle of 16 that way.
 
 The ous_1r tests that ``test-top-2r`` runs on ``ous_2r`` are ``regs``,
 ``zero_phase``, ``seven``, ``osr125``, ``osr333``, ``phase_clamp``,
 ``loop_latency`` (which expects 12 beats from NCO to NCO and 8 cycles from
 interpolator output to NCO), ``hold``, ``random``, ``reset_mid``,
 ``acq_timing``, ``nco_steps``, ``nco_handoff``, ``nco_freq_limit``,
-``cover_zones`` and ``random_init``. ``test-top-2r-full`` adds the rest.
+``acq_hold``, ``acq_latency``, ``acq_half``, ``acq_asperity``,
+``lms_regs``, ``cover_zones`` and ``random_init``. ``test-top-2r-full`` adds
+the rest.
 
 Acquisition unit bench
 ----------------------
