@@ -23,7 +23,7 @@ target                       best figure                     reason
 ============================ =============================== ==============================================
 acquisition phase error,     56.7 % of sectors (1,134),      The Cramer-Rao bound over the longest window
 4 % of T at baud 120 in      median 0.034 T. ``ous_2r``      allowed is 0.042 to 0.056 T at baud 120 (one
-99 % of sectors              meets it in 66.5 % (1,330,      standard deviation), 2.7 to 3.6 times what
+99 % of sectors              meets it in 65.8 % (1,315,      standard deviation), 2.7 to 3.6 times what
                              ``make targets-2r-full          99 % of sectors need.
                              TGT2_BYPASS=0``).
 acquisition frequency error, 11.5 % of sectors (230),        The Cramer-Rao bound is 583 to 787 ppm, 15 to
@@ -31,7 +31,7 @@ acquisition frequency error, 11.5 % of sectors (230),        The Cramer-Rao boun
 of sectors                   meets it in 14.0 % (279).       estimate is close to the bound.
 tracking RMS timing error,   2 of 2,000 sectors; median      Tentative decisions at a model output SNR of
 0.03 T                       0.061 T without a slip.         about 8 dB, and the loop itself. At 22 dB
-                             ``ous_2r`` meets it in 87,      input SNR the median is 0.028 T (``make
+                             ``ous_2r`` meets it in 88,      input SNR the median is 0.028 T (``make
                              median 0.043 T without a slip.  study-ppm``). With the written bits as
                                                              decisions it is still 0.043 T, met in 31
                                                              sectors (``make study-slips
@@ -53,23 +53,23 @@ no cycle slips               1,463 of 2,000 sectors without  Decision errors. Wi
                                                              TGT_FULL_SECTORS=500 TGT_FLIM=2000``).
 output SNR within 0.5 dB of  1,260 of 2,000 sectors; median  Slipping sectors, and about 0.2 dB of
 the model                    loss 0.25 dB without a slip.    interpolator error at OSR 1.25.
-                             ``ous_2r`` has 1,820.
+                             ``ous_2r`` has 1,816.
 sync index exact             1,791 of 2,000 sectors.         Slips and timing error ahead of the mark.
-                             ``ous_2r`` has 1,941.
+                             ``ous_2r`` has 1,939.
 sync fractional phase within 615 of 2,000 sectors, median    The timing error at the mark.
-1/32 T                       0.051 T. ``ous_2r`` has 854,
+1/32 T                       0.051 T. ``ous_2r`` has 842,
                              median 0.037 T.
 ============================ =============================== ==============================================
 
 ``ous_2r`` misses the same targets on the full set with acquisition in
 front, LMS off and its own loop gains and window (``make targets-2r-full
-TGT2_BYPASS=0``, 2,000 sectors), with the figures above. It slips in 80
+TGT2_BYPASS=0``, 2,000 sectors), with the figures above. It slips in 87
 sectors against 537 for ``ous_1r``, and the block's mean gain over reader
-0 alone is 2.79 dB (model 1.89 dB). No sector failed acquisition, but 19
-sectors with the 112-baud window handed off at baud 121, past the
-requirement's 120 bauds, so the harness's rule that shortens the window
-where the hand-off would come late misses some zones. Why has not been
-traced.
+0 alone is 2.83 dB (model 1.89 dB). No sector failed acquisition, and
+every sector's new timing serves its first baud between baud 101 and
+baud 120. The ``ous_1r`` figures were measured before the harness took
+the hand-off at the first baud that the new timing serves, which moves
+the baud where a sector with ``m`` other than 0 is read by one.
 
 Checks not run
 --------------
@@ -77,18 +77,6 @@ Checks not run
 ================================== ============================================
 check                              reason
 ================================== ============================================
-other ous_1r tests on ous_2r       ``acq_hold`` and ``acq_latency`` expect the
-                                   one-reader hand-off beat, ``acq_half`` an
-                                   angle that two readers do not give
-                                   exactly, ``acq_asperity`` fails at the
-                                   deadline on two readers (its test expects
-                                   the one-reader hand-off), and ``lms_regs``
-                                   expects the ous_1r register map. They
-                                   were run by hand on ``ous_2r`` and are in
-                                   no list, so the failure at the deadline is
-                                   covered on ``ous_1r`` only. ``lms_hold``
-                                   passes on ``ous_2r`` since its checker
-                                   takes the two-reader delay.
 gate-level test of a routed        ``make gate`` runs the synthesized netlist
 netlist and of ous_2r              of ous_1r only, with zero delays and no
                                    timing checks. The routed netlists are
@@ -190,11 +178,19 @@ Weaknesses
   sector and relies on the capture lock of ``ous_ctl`` to keep them
   steady. A bench that drives the unit alone must hold them over that
   span.
-- The hand-off of two readers comes a beat after the window, so with the
-  112-baud window it fell past baud 120 at OSR 1.25 and in about half of
-  the zones below OSR 1.94. The harness shortens the window to 96 bauds
-  in those zones, which widens their acquisition bounds. The other zones
-  keep 112 bauds.
+- The hand-off of two readers comes a beat after the window, and a jump
+  that skips a baud serves one baud past the hand-off beat's nominal
+  count. The harness therefore shortens the window to 96 bauds wherever
+  that count would reach the deadline of 120 with 112 bauds, which is 450
+  of the 2,000 zones of the full set, OSR 1.25 included, and none above
+  OSR 2.22. Those zones have the wider acquisition bounds of a 96-baud
+  window.
+- The target harness finds the moved instant of a hand-off beat in the
+  RTL's record from the stamps alone, where it lies a step plus the jump
+  after the instant before it. A jump within 2/64 sample of zero cannot be
+  told from a regular step, and such a hand-off is counted one baud late.
+  The Python copy knows the instant, but the report does not compare the
+  two.
 - The NCO writes its own carry and sign trees (``carry_out`` and
   ``sign_of`` in ``ous_nco``), which repeat the prefix tree of
   ``ous_prefix_add``. It also works out some carries and signs again beside

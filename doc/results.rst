@@ -977,19 +977,23 @@ rounded to a power of two, so the change moves the data gear's kp by one
 step in some zones only.
 
 Two readers hand off a beat after the window, so with the 112-baud window
-the hand-off came after baud 120 at OSR 1.25. The harness now counts the
+the hand-off came after baud 120 at OSR 1.25. The harness counts the
 bauds to the hand-off beat as the unit does and shortens the window to 96
-bauds, at a lag of 3 blocks, in the zones where the count would pass the
-deadline. That is about half of the zones below OSR 1.94 (OSR 1.25
-included) and none above. Over 48 two-reader sectors with acquisition in
-front, 16 at each of OSR 1.25, 2.00 and 3.33, every sector handed off by
-baud 120, at baud 103 at OSR 1.25, 116 or 117 at OSR 2.00 and 116 at
-OSR 3.33, and none failed (``make targets-2r-model TGT2_SECTORS=48
-TGT2_BYPASS=0``, current NCO). The block itself, on the 12 sectors of ``make targets-2r-acq`` with
-LMS on, hands off by baud 120 in all of them and matches the Python copy
-bit for bit on the current NCO. On the full set, however, 19 sectors with
-the 112-baud window hand off at baud 121 (see below). The shorter window
-has the wider Cramer-Rao bounds of a 96-baud window.
+bauds, at a lag of 3 blocks, in the zones where that count would reach
+the deadline, because a jump that skips a baud (``m = +1``) serves one
+baud past the count. That is 450 of the 2,000 zones of the full set, OSR
+1.25 included, and none above OSR 2.22. The rule first let a count of 120
+pass, and the full set then showed 19 sectors measured at baud 121 and
+one that was truly late. The 19 delivered the moved instant in the
+hand-off beat, under the old epoch, and the harness took the first baud
+of the new epoch as the hand-off, one too late. Sector 775 (OSR 1.471)
+skipped baud 120, served baud 121 first, and was counted at 120. The
+harness now takes the first baud of the written grid that the new timing
+serves, and the top-level test ``acq_deadline_2r`` runs that sector's zone
+with both windows. On the 12 sectors of ``make targets-2r-acq`` with LMS
+on, the block hands off by baud 120 in all of them and matches the Python
+copy bit for bit. The shorter window has the wider Cramer-Rao bounds of a
+96-baud window.
 
 The reduced set of CI (``make targets-2r``) runs its zones in acquisition
 bypass with LMS off, as ``TGT_BYPASS=1`` sets them for one reader, and the
@@ -1022,47 +1026,44 @@ one-reader full set does.
 ============================ ====================== ===============================
 target                       requirement            full set, 2,000 sectors
 ============================ ====================== ===============================
-acquisition phase error      at most 4 % of T at    met in 1,330, median 0.029 T,
+acquisition phase error      at most 4 % of T at    met in 1,315, median 0.029 T,
                              baud 120 in 99 % of    99th percentile 0.12 T
                              sectors
-acquisition frequency error  at most 100 ppm at     met in 279, median 398 ppm,
+acquisition frequency error  at most 100 ppm at     met in 279, median 411 ppm,
                              baud 120 in 99 % of    99th percentile 1,693 ppm
                              sectors
-tracking RMS timing error    at most 0.03 T         met in 87, median 0.044 T,
+tracking RMS timing error    at most 0.03 T         met in 88, median 0.044 T,
                                                     without a slip median
                                                     0.043 T, worst 0.204 T
-cycle slips                  none                   335 in 80 sectors
+cycle slips                  none                   380 in 87 sectors
 output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 336 of 432, worst loss
                              model                  10.32 dB
 output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 828 of 888, worst loss
                              model                  11.94 dB
 output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 656 of 680, worst loss
                              model                  4.61 dB
-sync index                   exact                  exact in 1,941, no mark in 23,
-                                                    off in 36
-sync fractional phase        within 1/32 T of the   met in 854, median 0.037 T
+sync index                   exact                  exact in 1,939, no mark in 23,
+                                                    off in 38
+sync fractional phase        within 1/32 T of the   met in 842, median 0.037 T
                              model
-gain of two readers over     none (reported)        model 1.89 dB, block 2.79 dB
+gain of two readers over     none (reported)        model 1.89 dB, block 2.83 dB
 one, mean
 ============================ ====================== ===============================
 
 The model's output SNR is 9.8 dB in every OSR band of the full set,
 against about 7.9 dB for one reader, and the sectors cover clock offsets
-up to 500 ppm. No sector failed acquisition. 1,981 sectors handed off
-between baud 101 and baud 120, and 19 at baud 121, one baud past the
-requirement, so they miss both acquisition targets. All 19 run the
-112-baud window at OSR 1.33 to 2.00, so the harness's rule for shortening
-the window misses some zones. Why it does has not been traced. In 32
+up to 500 ppm. No sector failed acquisition, and every sector's new
+timing serves its first baud between baud 101 and baud 120. In 46
 sectors, all with the 96-baud window, the NCO at baud 120 is more than
-0.02 T from where the jump was aimed, which has not been traced either.
+0.02 T from where the jump was aimed, which has not been traced.
 
-Two readers slip far less than one. 80 sectors slip, against 537 for
-``ous_1r`` on the same draws, 87 sectors reach 0.03 T RMS against 2, and
-1,820 keep their output SNR within 0.5 dB of the model against 1,260. A
-sector without a slip loses a median of 0.20 dB (0.33, 0.20 and 0.16 dB
-in the three OSR bands). The block's mean gain of 2.79 dB exceeds the
-model's 1.89 dB because the one-reader reference slips more, and its
-median is 2.36 dB. The least gain, -5.15 dB, is in a sector where
+Two readers slip far less than one. 87 sectors slip, against 537 for
+``ous_1r`` on the same draws, 88 sectors reach 0.03 T RMS against 2, and
+1,816 keep their output SNR within 0.5 dB of the model against 1,260. A
+sector without a slip loses a median of 0.20 dB. The block's mean gain
+of 2.83 dB exceeds the model's 1.89 dB because the one-reader reference
+slips more, and its median is 2.37 dB. The least gain, -7.23 dB, is in a
+sector where
 ``ous_2r`` slips. On the earlier NCO, in acquisition bypass and with the
 one-reader loop gains, the same set had 237 slipping sectors, 87 sectors
 within 0.03 T and a mean gain of 1.64 dB. ``make targets-2r`` prints the

@@ -114,14 +114,14 @@ Single targets include `make lint`, `make elab`, `make test-top`,
 | interpolator output to NCO, NCO to NCO | 5 and 9 cycles (`ous_1r`), 8 and 12 (`ous_2r`), measured at the top level | `make test-top`, `make test-top-2r` (`loop_latency`) |
 | NCO placement rule | every loop adjustment and hand-off jump takes full effect by the end of the beat after it, and each baud's instant equals the model's, at steps 8/7 (clamped), 65/56, 8/6, 8/5, 2, 8/3 and 3.75 | `make test-top` (`nco_steps`, `nco_handoff`), `make test-itp` |
 | RTL against the Python copy of the datapath | bit-exact in every sector of both tops, acquisition registers and baud instants included: 2,000 of 2,000 (`ous_1r`) and 2,000 of 2,000 (`ous_2r`, acquisition in front) | `make targets-full`, `make targets-2r-full TGT2_BYPASS=0` |
-| acquisition phase error at baud 120 within 4% T (target 99% of sectors) | 56.7% (`ous_1r`), 66.5% (`ous_2r`), missed; the Cramer-Rao bound is 0.042 to 0.056 T | `make targets-full`, `make targets-2r-full TGT2_BYPASS=0`, `make study-bounds` |
+| acquisition phase error at baud 120 within 4% T (target 99% of sectors) | 56.7% (`ous_1r`), 65.8% (`ous_2r`), missed; the Cramer-Rao bound is 0.042 to 0.056 T | `make targets-full`, `make targets-2r-full TGT2_BYPASS=0`, `make study-bounds` |
 | acquisition frequency error within 100 ppm (target 99%) | 11.5%, median 493 ppm (`ous_1r`), 14.0% (`ous_2r`), missed; the bound is 583 to 787 ppm | as above |
-| tracking RMS timing error (target 0.03 T) | median 0.061 T without a slip, met in 2 of 2,000 (`ous_1r`); 0.043 T, met in 87 (`ous_2r`); missed | as above |
-| cycle slips (target none) | in 537 of 2,000 sectors (`ous_1r`) and 80 (`ous_2r`), missed; none with the written bits as decisions | as above, `make study-slips SLIP_SECTORS=2000` |
-| output SNR within 0.5 dB of the floating-point model | 1,260 of 2,000 (`ous_1r`), 1,820 (`ous_2r`), missed | as above |
-| sync index exact | 1,791 of 2,000 (`ous_1r`), 1,941 (`ous_2r`), missed | as above |
-| sync fractional phase within 1/32 T | 615 of 2,000 (`ous_1r`), 854 (`ous_2r`), missed | as above |
-| `ous_2r` gain of two readers over reader 0 alone | 2.79 dB mean (model 1.89 dB) | `make targets-2r-full TGT2_BYPASS=0` |
+| tracking RMS timing error (target 0.03 T) | median 0.061 T without a slip, met in 2 of 2,000 (`ous_1r`); 0.043 T, met in 88 (`ous_2r`); missed | as above |
+| cycle slips (target none) | in 537 of 2,000 sectors (`ous_1r`) and 87 (`ous_2r`), missed; none with the written bits as decisions | as above, `make study-slips SLIP_SECTORS=2000` |
+| output SNR within 0.5 dB of the floating-point model | 1,260 of 2,000 (`ous_1r`), 1,816 (`ous_2r`), missed | as above |
+| sync index exact | 1,791 of 2,000 (`ous_1r`), 1,939 (`ous_2r`), missed | as above |
+| sync fractional phase within 1/32 T | 615 of 2,000 (`ous_1r`), 842 (`ous_2r`), missed | as above |
+| `ous_2r` gain of two readers over reader 0 alone | 2.83 dB mean (model 1.89 dB) | `make targets-2r-full TGT2_BYPASS=0` |
 | frequency limit at 2,000 ppm of the step, first 500 sectors | slips 427 without it, 413 with it | `make targets-full TGT_FULL_SECTORS=500 TGT_FLIM=2000` |
 | RTL line and branch coverage points | 99.1% and 97.7% (`ous_1r`), 99.0% and 98.0% (`ous_2r`), every cover point of the test plan hit | `make coverage` |
 | proofs | 9 of 9 pass: the packer's 5 tasks, the coast invariant, the zone banks, the staging and the output FIFO | `make formal` |
