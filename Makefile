@@ -150,11 +150,16 @@ include dv/det/unit/in/in.mk
 # Deliberate test bugs of the detector, the rows of the units whose own
 # tests pass: make mutants-det DET_MUTANT_UNITS=ous_det_eng
 DET_MUTANT_TABLE := dv/mutants/det_mutants.tsv
-DET_MUTANT_UNITS ?= ous_det_ctl
+DET_MUTANT_UNITS ?= ous_det_ctl,ous_det_in
 
 .PHONY: mutants-det
 mutants-det:
 	@python3 scripts/mutants.py --table $(DET_MUTANT_TABLE) run --units $(DET_MUTANT_UNITS)
 
-CI_TARGETS += test-det-ctl mutants-det
-test: test-det-ctl
+# Equivalence proof of one detector row: make mutant-prove-det ID=n
+.PHONY: mutant-prove-det
+mutant-prove-det:
+	@python3 scripts/mutants.py --table $(DET_MUTANT_TABLE) prove $(ID) $(if $(VALID),--valid $(VALID))
+
+CI_TARGETS += test-det-eng test-det-in test-det-ctl mutants-det
+test: test-det-eng test-det-in test-det-ctl
