@@ -29,7 +29,7 @@ lint-slang:
 # Compile only, warnings allowed: tells a mutant that does not build
 .PHONY: compile
 compile:
-	@for top in $(TOPS); do \
+	@for top in $(TOPS) $(DET_TOPS); do \
 	  verilator --lint-only -Wno-fatal --top-module $$top -f rtl/$$top.f > /dev/null || exit 1; \
 	done
 
