@@ -93,6 +93,7 @@ include dv/tb/targets/targets.mk
 include formal/pck/formal.mk
 include formal/formal.mk
 include dv/model/loop.mk
+include dv/det/model/det_model.mk
 
 test: test-itp test-pck test-acq test-model test-top test-top-2r targets targets-2r formal
 
