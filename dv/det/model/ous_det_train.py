@@ -8,11 +8,12 @@ import numpy as np
 import ous_det_common as dc
 import ous_det_float as fl
 
-# Prediction errors of this many sigma reach BM_MAX
-METRIC_SIGMA = 4.0
+# Prediction errors of this many sigma reach BM_MAX. Jitter noise has heavy
+# tails, and at 4 sigma the clipped metrics doubled the bit errors.
+METRIC_SIGMA = 6.0
 
 # Delivered LLRs count this fraction of a natural log-likelihood ratio
-LLR_UNIT = 1.0 / 8.0
+LLR_UNIT = 1.0 / 4.0
 
 
 def branches_of(bits):
@@ -92,6 +93,7 @@ def quantize(tables, w=None):
     }
 
 
-def one_class_levels(zone):
-    """Branch levels of the one-class detector: the target's noiseless samples."""
-    return fl.target_levels(zone.target, 4.0)
+def one_class_levels(zone, scale):
+    """Branch levels of the one-class detector: the target's noiseless samples
+    on the stream's scale."""
+    return fl.target_levels(zone.target, scale)
