@@ -328,3 +328,13 @@ The no-stall bound and the cost of a profile switch are stated in the same
 way. The requirement is a latency of at most 200 cycles for any sector with
 the output ready, and one input beat a cycle for sectors of two windows or
 more.
+
+Guidance to software: training a profile
+----------------------------------------
+
+Software trains the profile of each zone from sectors of known data, read
+through the zone's front end settings. It estimates per class the noise
+covariance, an order-2 predictor and the prediction error variance, and
+per branch the mean samples, and quantizes them into the profile words with
+SHIFT_E and SHIFT_LLR chosen by rule. The procedure and its rules are on
+the training page (training.rst in this folder).
