@@ -239,8 +239,9 @@ word  name       fields
 24    SHIFT      [3:0] SHIFT_E, [10:8] SHIFT_LLR
 ===== ========== ===========================================================
 
-The datapath specification gives how they are used, and the detector's
-results page gives how software computes them from noise statistics.
+The datapath specification gives how they are used, and its guidance to
+software (the training page) gives how software computes them from noise
+statistics.
 
 Active sets
 ~~~~~~~~~~~
