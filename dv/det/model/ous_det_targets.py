@@ -40,6 +40,7 @@ STUDY = (
     ("BM_W", (10, 9, 7, 6)),
     ("SM_W", (11, 10, 9)),
     ("LLR_W", (7, 6, 5)),
+    ("METRIC_SIGMA", (4, 5, 8)),
 )
 
 
@@ -58,7 +59,11 @@ def run_point(arguments):
     zone = ch.Zone(pw50)
     tables = trained(zone, snr, seed)
     levels = tr.one_class_levels(zone, ch.STREAM_SCALE)
-    profiles = {name: tr.quantize(tables, dc.widths(**over)) for name, over in variants.items()}
+    profiles = {}
+    for name, over in variants.items():
+        over = dict(over)
+        sigma = over.pop("METRIC_SIGMA", None)
+        profiles[name] = tr.quantize(tables, dc.widths(**over), sigma)
     errors = {"float": 0, "one_class": 0}
     saturated = {}
     for name in variants:
@@ -76,6 +81,7 @@ def run_point(arguments):
         metrics = fl.euclid_metrics(samples, lengths[:size], levels)
         errors["one_class"] += int(np.sum(fl.detect(metrics)[1] != truth))
         for name, over in variants.items():
+            over = {key: value for key, value in over.items() if key != "METRIC_SIGMA"}
             w = dc.widths(**over)
             modulo = w["SM_W"] if "SM_W" in over else None
             _, decided, sat = bt.detect(samples, lengths[:size], profiles[name], w, modulo)

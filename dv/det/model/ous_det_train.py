@@ -57,7 +57,7 @@ def train(bits, z):
     return {"taps": taps, "mean": mean, "lam": np.log(variance), "variance": variance, "means": means}
 
 
-def quantize(tables, w=None):
+def quantize(tables, w=None, metric_sigma=None):
     """Integer profile from float tables.
 
     The metric scale K (metric LSB per sigma of prediction error) puts
@@ -68,7 +68,7 @@ def quantize(tables, w=None):
     w = w or dc.widths()
     bm_max = (1 << w["BM_W"]) - 1
     tap_max = (1 << (w["TAP_W"] - 1)) - 1
-    scale = math.sqrt(bm_max) / METRIC_SIGMA
+    scale = math.sqrt(bm_max) / (metric_sigma or METRIC_SIGMA)
     largest = np.abs(tables["taps"]).max()
     shift_e = 0
     while shift_e < (1 << w["SHIFT_E_W"]) - 1 and scale * 2 ** (shift_e + 1) * largest <= tap_max:
