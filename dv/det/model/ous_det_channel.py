@@ -30,6 +30,10 @@ TAIL_PW50 = 16.0
 
 STREAM_SCALE = 4.0
 
+# Every front end sector begins with its 2T preamble. Its first bauds carry
+# no branch metrics, so the data bits are counted behind this many bauds.
+PREAMBLE_BITS = 32
+
 
 class Zone:
     """The front end's zone design at one PW50: FSE taps and 3-tap target in
@@ -58,8 +62,27 @@ def noise_mix(pw50_t, snr_db, share=JITTER_SHARE):
     return white, jitter
 
 
-def sectors(zone, snr_db, count, bauds, seed, share=JITTER_SHARE):
-    """Bits (count, bauds) and stream samples (count, bauds) of seeded sectors."""
+def head_signal(bits, spb, phase, pw50, jitter, rng, samples):
+    """Readback of one bit row at the ADC samples, in units of the isolated
+    transition's peak, with each transition moved by jitter * spb * N(0, 1)."""
+    levels = 2 * np.asarray(bits) - 1
+    change = np.nonzero(np.diff(levels))[0] + 1
+    amplitude = 0.5 * (levels[change] - levels[change - 1])
+    instants = change * spb + phase + jitter * spb * rng.standard_normal(len(change))
+    reach = int(math.ceil(TAIL_PW50 * pw50))
+    index = np.floor(instants).astype(np.int64)[:, None] + np.arange(-reach, reach + 1)[None, :]
+    values = amplitude[:, None] * oc.lorentz(index - instants[:, None], pw50)
+
+    # Leave room for a transition that jitter pushes ahead of sample 0
+    margin = 2 * reach
+    index = np.clip(index + margin, 0, samples + 2 * margin)
+    readback = np.bincount(index.ravel(), values.ravel(), samples + 2 * margin + 1)
+    return readback[margin:margin + samples]
+
+
+def sectors(zone, snr_db, count, bauds, seed, share=JITTER_SHARE, preamble=0):
+    """Bits (count, bauds) and stream samples (count, bauds) of seeded sectors,
+    the first `preamble` bauds of each the 2T pattern."""
     rng = np.random.default_rng(seed)
     osr = zone.osr
     spb = int(round(osr))
@@ -73,20 +96,12 @@ def sectors(zone, snr_db, count, bauds, seed, share=JITTER_SHARE):
     # Bit cells placed so that every equalized bit lands on a sample
     phase = math.ceil(zone.delay) - zone.delay
     samples = total * spb + int(math.ceil(zone.delay)) + spb
-    reach = int(math.ceil(TAIL_PW50 * pw50))
-    offsets = np.arange(-reach, reach + 1)
-
     bits = rng.integers(0, 2, size=(count, total))
+    bits[:, GUARD_BITS:GUARD_BITS + preamble] = (np.arange(preamble) % 4) < 2
     streams = np.zeros((count, bauds), dtype=np.int64)
     for row in range(count):
-        levels = 2 * bits[row] - 1
-        change = np.nonzero(np.diff(levels))[0] + 1
-        amplitude = 0.5 * (levels[change] - levels[change - 1])
-        instants = change * spb + phase + jitter * spb * rng.standard_normal(len(change))
-        index = np.floor(instants).astype(np.int64)[:, None] + offsets[None, :]
-        values = amplitude[:, None] * oc.lorentz(index - instants[:, None], pw50)
-        readback = np.bincount((index + reach).ravel(), values.ravel(), samples + 2 * reach + 2)
-        x = PEAK * readback[reach:reach + samples] + sigma * rng.standard_normal(samples)
+        readback = head_signal(bits[row], spb, phase, pw50, jitter, rng, samples)
+        x = PEAK * readback + sigma * rng.standard_normal(samples)
         adc = np.clip(np.floor(x + 0.5), ADC_MIN, ADC_MAX)
         y = of.equalize(adc, zone.taps)
         ideal = (np.arange(GUARD_BITS, GUARD_BITS + bauds) * spb + phase + zone.delay).round().astype(np.int64)

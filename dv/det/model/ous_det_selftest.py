@@ -10,6 +10,7 @@ import tempfile
 import numpy as np
 
 import ous_det_bittrue as bt
+import ous_det_channel as ch
 import ous_det_common as dc
 import ous_det_float as fl
 import ous_det_train as tr
@@ -394,6 +395,33 @@ def check_training(checks, rng):
     checks.check("lambda is 0 for the quietest class", min(profile["lam"]) == 0)
 
 
+def check_channel(checks, rng):
+    """The jitter's noise power against the first-order figure of the SNR definition."""
+    for pw50_t in (1.6, 2.6):
+        snr = 20.0
+        white, jitter = ch.noise_mix(pw50_t, snr)
+        total = ch.PEAK * ch.PEAK / 10.0 ** (snr / 10.0)
+        checks.check("noise mix adds up at PW50/T %.1f" % pw50_t, abs(white / total - (1.0 - ch.JITTER_SHARE)) < 1e-9)
+        small = 0.03
+        bits = rng.integers(0, 2, 40000)
+        samples = 2 * len(bits)
+        moved = ch.head_signal(bits, 2, 0.3, 2 * pw50_t, small, np.random.default_rng(5), samples)
+        still = ch.head_signal(bits, 2, 0.3, 2 * pw50_t, 0.0, np.random.default_rng(5), samples)
+        power = np.mean((moved - still)[1000:-1000] ** 2)
+        expect = small * small * math.pi / (4.0 * pw50_t)
+        checks.check("jitter noise power at PW50/T %.1f" % pw50_t, abs(power / expect - 1.0) < 0.05,
+                     "%.3e against %.3e" % (power, expect))
+        zone = ch.Zone(pw50_t)
+        clean_bits, clean = ch.sectors(zone, 99.0, 2, 2000, 9, share=0.0, preamble=32)
+        checks.check("preamble in the first bauds", np.array_equal(clean_bits[0, :32], (np.arange(32) % 4) < 2))
+        levels = fl.target_levels(zone.target, ch.STREAM_SCALE)
+        branch = tr.branches_of(clean_bits)
+        residual = clean[:, 4:] - levels[branch]
+        checks.check("noiseless stream follows the target at PW50/T %.1f" % pw50_t,
+                     abs(residual.mean()) < 1.0 and np.abs(residual).max() < 0.6 * np.abs(levels).max(),
+                     "mean %.2f max %.2f" % (residual.mean(), np.abs(residual).max()))
+
+
 def main():
     rng = np.random.default_rng(20)
     checks = Checks()
@@ -405,6 +433,7 @@ def main():
     check_profiles(checks, rng)
     check_files(checks, rng)
     check_training(checks, rng)
+    check_channel(checks, rng)
     print("%d passed, %d failed" % (checks.passed, checks.failed))
     return 0 if checks.failed == 0 and checks.passed > 0 else 1
 

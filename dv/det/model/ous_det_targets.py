@@ -18,6 +18,7 @@ import ous_det_float as fl
 import ous_det_train as tr
 
 BAUDS = 4096
+PREAMBLE = ch.PREAMBLE_BITS
 TRAIN_SECTORS = 100
 CHUNK = 100
 BER_POINT = 1e-4
@@ -49,7 +50,7 @@ def seed_of(seed, pw50, snr, role):
 
 
 def trained(zone, snr, seed):
-    bits, z = ch.sectors(zone, snr, TRAIN_SECTORS, BAUDS, seed_of(seed, zone.pw50_t, snr, 1))
+    bits, z = ch.sectors(zone, snr, TRAIN_SECTORS, BAUDS, seed_of(seed, zone.pw50_t, snr, 1), preamble=PREAMBLE)
     return tr.train(bits, z)
 
 
@@ -69,24 +70,24 @@ def run_point(arguments):
     for name in variants:
         errors[name] = 0
         saturated[name] = 0
-    bits, z = ch.sectors(zone, snr, count, BAUDS, seed_of(seed, pw50, snr, 2))
-    lengths = [BAUDS] * CHUNK
+    bits, z = ch.sectors(zone, snr, count, PREAMBLE + BAUDS, seed_of(seed, pw50, snr, 2), preamble=PREAMBLE)
+    lengths = [PREAMBLE + BAUDS] * CHUNK
     for first in range(0, count, CHUNK):
         block = slice(first, min(first + CHUNK, count))
-        truth = bits[block]
+        truth = bits[block, PREAMBLE:]
         samples = z[block]
         size = len(truth)
         metrics = fl.pdnp_metrics(samples, lengths[:size], tables["taps"], tables["mean"], tables["lam"])
-        errors["float"] += int(np.sum(fl.detect(metrics)[1] != truth))
+        errors["float"] += int(np.sum(fl.detect(metrics)[1][:, PREAMBLE:] != truth))
         metrics = fl.euclid_metrics(samples, lengths[:size], levels)
-        errors["one_class"] += int(np.sum(fl.detect(metrics)[1] != truth))
+        errors["one_class"] += int(np.sum(fl.detect(metrics)[1][:, PREAMBLE:] != truth))
         for name, over in variants.items():
             over = {key: value for key, value in over.items() if key != "METRIC_SIGMA"}
             w = dc.widths(**over)
             modulo = w["SM_W"] if "SM_W" in over else None
             _, decided, sat = bt.detect(samples, lengths[:size], profiles[name], w, modulo)
-            errors[name] += int(np.sum(decided != truth))
-            saturated[name] += int(sat.sum())
+            errors[name] += int(np.sum(decided[:, PREAMBLE:] != truth))
+            saturated[name] += int(sat[:, PREAMBLE:].sum())
     bit_count = count * BAUDS
     return {
         "pw50": pw50,
@@ -107,8 +108,8 @@ def crossing(points, name):
         a = low["ber"][name]
         b = high["ber"][name]
         if a >= BER_POINT > b:
-            if b == 0:
-                return None
+            # A point without errors counts as half an error
+            b = max(b, 0.5 / high["bits"])
             fraction = (math.log10(a) - math.log10(BER_POINT)) / (math.log10(a) - math.log10(b))
             return low["snr"] + fraction * (high["snr"] - low["snr"])
     return None
@@ -130,6 +131,8 @@ def scan(pw50_set, seed, jobs):
     for pw50 in pw50_set:
         mine = [r for r in results if r["pw50"] == pw50]
         found[pw50] = (crossing(mine, "float"), crossing(mine, "one_class"))
+        print("scan at PW50/T %.1f, %d sectors a point: %s" % (pw50, SCAN_SECTORS, " ".join(
+            "%.0f:%.1e/%.1e" % (r["snr"], r["ber"]["float"], r["ber"]["one_class"]) for r in mine)))
     return found
 
 
@@ -139,40 +142,51 @@ def ber_study(args):
     calls = []
     for pw50 in pw50_set:
         low, high = coarse[pw50]
-        if low is None or high is None:
-            print("error: the coarse scan at PW50/T %.1f found no BER %.0e crossing between %.0f and %.0f dB"
+        if low is None:
+            print("error: the coarse scan at PW50/T %.1f found no float BER %.0e crossing between %.0f and %.0f dB"
                   % (pw50, BER_POINT, SCAN_START, SCAN_STOP))
             return 1
-        for snr in np.arange(math.floor(low) - 1.0, math.ceil(max(low, high)) + 1.5, 1.0):
+        grid = list(np.arange(math.floor(low) - 1.0, math.ceil(low) + 1.5, 1.0))
+        for snr in grid:
             calls.append((pw50, float(snr), args.sectors, args.seed, {"bit_true": {}}))
+        if high is not None:
+            for snr in (math.floor(high), math.ceil(high)):
+                if snr not in grid:
+                    calls.append((pw50, float(snr), args.sectors, args.seed, {}))
     results = pool_map(run_point, calls, args.jobs)
 
-    print("BER over %d sectors of %d bits a point, training on %d sectors, jitter %.0f %% of the noise power"
-          % (args.sectors, BAUDS, TRAIN_SECTORS, 100 * ch.JITTER_SHARE))
+    print("BER of %d data bits behind a %d-baud preamble, %d sectors a point, training on %d sectors, "
+          "jitter %.0f %% of the noise power" % (BAUDS, PREAMBLE, args.sectors, TRAIN_SECTORS, 100 * ch.JITTER_SHARE))
     print("%-6s %-6s %-10s %-10s %-10s %-10s" % ("PW50/T", "SNR", "float", "bit-true", "one-class", "saturated"))
     for r in results:
-        print("%-6.1f %-6.1f %-10.3e %-10.3e %-10.3e %-10.4f" % (r["pw50"], r["snr"], r["ber"]["float"], r["ber"]["bit_true"],
-                                                             r["ber"]["one_class"], r["saturated"]["bit_true"]))
+        print("%-6.1f %-6.1f %-10.3e %-10s %-10.3e %-10s" % (
+            r["pw50"], r["snr"], r["ber"]["float"],
+            "%.3e" % r["ber"]["bit_true"] if "bit_true" in r["ber"] else "-", r["ber"]["one_class"],
+            "%.4f" % r["saturated"]["bit_true"] if "bit_true" in r["saturated"] else "-"))
     print()
-    print("%-6s %-12s %-12s %-10s %-12s %-10s %s" % ("PW50/T", "float dB", "bit-true dB", "loss dB", "one-class dB",
+    print("%-6s %-10s %-12s %-10s %-12s %-10s %s" % ("PW50/T", "float dB", "bit-true dB", "loss dB", "one-class dB",
                                                       "gain dB", "verdict"))
     failed = 0
     summary = []
     for pw50 in pw50_set:
         mine = [r for r in results if r["pw50"] == pw50]
-        at = {name: crossing(mine, name) for name in ("float", "bit_true", "one_class")}
-        if any(v is None for v in at.values()):
-            print("%-6.1f no BER %.0e crossing in the runs: %s" % (pw50, BER_POINT, at))
+        with_bittrue = [r for r in mine if "bit_true" in r["ber"]]
+        at = {"float": crossing(mine, "float"), "bit_true": crossing(with_bittrue, "bit_true"),
+              "one_class": crossing(mine, "one_class")}
+        if at["float"] is None or at["bit_true"] is None:
+            print("%-6.1f no BER %.0e crossing of the float or bit-true model in the runs" % (pw50, BER_POINT))
             failed += 1
             continue
         loss = at["bit_true"] - at["float"]
-        gain = at["one_class"] - at["float"]
+        gain = None if at["one_class"] is None else at["one_class"] - at["float"]
         verdict = "pass" if loss <= BITTRUE_MARGIN_DB else "MISS"
         failed += verdict != "pass"
-        print("%-6.1f %-12.2f %-12.2f %-10.2f %-12.2f %-10.2f %s" % (pw50, at["float"], at["bit_true"], loss,
-                                                                   at["one_class"], gain, verdict))
+        print("%-6.1f %-10.2f %-12.2f %-10.2f %-12s %-10s %s" % (
+            pw50, at["float"], at["bit_true"], loss,
+            "%.2f" % at["one_class"] if gain is not None else "> %.0f" % SCAN_STOP,
+            "%.2f" % gain if gain is not None else "> %.1f" % (SCAN_STOP - at["float"]), verdict))
         summary.append({"pw50": pw50, "crossing": at, "loss": loss, "gain": gain,
-                        "profile": min(mine, key=lambda r: abs(r["snr"] - at["float"]))["profile"]})
+                        "profile": min(with_bittrue, key=lambda r: abs(r["snr"] - at["float"]))["profile"]})
     if args.summary:
         with open(args.summary, "w") as handle:
             json.dump({"points": results, "crossings": summary}, handle, indent=1)
@@ -270,7 +284,8 @@ def replay_stimulus(args):
         length = args.bauds
         if corners and number % 7 == 3:
             length = int(rng.integers(1, 400))
-        _, z = ch.sectors(zone, snr, 1, length, seed_of(args.seed, zone.pw50_t, snr, 100 + number))
+        _, z = ch.sectors(zone, snr, 1, length, seed_of(args.seed, zone.pw50_t, snr, 100 + number),
+                          preamble=min(PREAMBLE, length))
         records += sector_beats(z[0], index, bad=int(corners and number % 11 == 5))
         if corners and number % 5 == 4:
             records.append(("G", int(rng.integers(1, 200))))
@@ -316,7 +331,7 @@ def main():
     parser.add_argument("kind", choices=("ber", "wordlength", "stimulus", "check"))
     parser.add_argument("--pw50", default=",".join("%.1f" % v for v in PW50_SET))
     parser.add_argument("--sectors", type=int, default=2000)
-    parser.add_argument("--bauds", type=int, default=BAUDS)
+    parser.add_argument("--bauds", type=int, default=PREAMBLE + BAUDS)
     parser.add_argument("--snr", type=float, default=20.0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=1)
