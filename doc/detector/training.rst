@@ -69,12 +69,12 @@ The means are formed from the quantized taps, not by scaling the float
 tap rounding did. The smallest ``lambda`` is 0 because only differences
 between classes matter.
 
-Six sigma is not the usual choice for Gaussian noise. The noise here is
-mostly transition jitter, whose tails are heavy, and clipping the metric at
-four sigma doubled the bit errors of the bit-true model at BER 1e-4
-(PW50/T 2.0). Between five and eight sigma the bit-true model stays within
-the counting noise of the floating-point model.
+Six sigma is more than Gaussian noise would need. The noise here is mostly
+transition jitter, whose tails are heavy, and at PW50/T 2.0 a metric that
+clips at four sigma cost 0.45 dB at BER 1e-4, against 0.04 dB at five sigma
+and 0.02 dB at eight (``make study-det-wordlength``).
 
-A profile of the harness at PW50/T 2.0 and 23 dB, for example, has
-SHIFT_E 7, SHIFT_LLR 2, taps of about ``(64, 13, 16)`` per class and
-``lambda`` from 0 to 4.
+The profiles that ``make study-det-ber`` trained at the points nearest
+the float model's BER 1e-4 SNR all have SHIFT_E 7 and SHIFT_LLR 2. At PW50/T 2.0, for example,
+the taps run from ``(63, 6, 38)`` to ``(85, 15, 21)``, ``lambda`` from 0 to
+4 and the means from -4,015 to 4,042.
