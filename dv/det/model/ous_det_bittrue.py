@@ -184,12 +184,11 @@ class ModelError(Exception):
 class Detector:
     """The detector seen at its ports, from reset on.
 
-    Records are taken in file order. An APB write completes before the next
-    beat is offered, so a sector uses the live bank of its profile as it
-    stands when its first beat is taken, and that is also the bank a shared
-    set or a new copy holds, as long as no commit of the profile lands while
-    its first beat waits for a set. Stimulus that commits a profile in use
-    leaves a gap (G) long enough for the waiting beat to issue.
+    Records are taken in file order, so a sector uses the live bank of its
+    profile as it stands when its first beat is taken. That is also what a
+    shared set or a new copy holds, unless a commit of the profile lands
+    while the first beat waits for a set, so stimulus leaves a gap before
+    such a commit.
     """
 
     def __init__(self, w=None):

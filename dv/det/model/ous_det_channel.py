@@ -1,5 +1,4 @@
-"""Detector input sectors from the front end's channel, equalized in floating
-point and sampled at the ideal instants."""
+"""Detector input sectors from the front end's channel at the ideal instants."""
 
 import math
 import os

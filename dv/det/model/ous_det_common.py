@@ -151,9 +151,9 @@ def write_stimulus(path, records):
         handle.write("E\n")
 
 
-def _hex(text, digits):
-    if len(text) != digits or not re.fullmatch(r"[0-9a-fA-F]+", text):
-        raise ParseError("expected %d hex digits, got %r" % (digits, text))
+def _hex(text, digits, exact=True):
+    if (len(text) != digits if exact else len(text) > digits) or not re.fullmatch(r"[0-9a-fA-F]+", text):
+        raise ParseError("expected %s%d hex digits, got %r" % ("" if exact else "up to ", digits, text))
     return int(text, 16)
 
 
@@ -169,7 +169,7 @@ def read_stimulus(path):
                 if ended:
                     raise ParseError("record after E")
                 if fields[0] == "W" and len(fields) == 3:
-                    records.append(("W", _hex(fields[1], 3), _hex(fields[2], 8)))
+                    records.append(("W", _hex(fields[1], 3, False), _hex(fields[2], 8, False)))
                 elif fields[0] == "B" and len(fields) == 6:
                     records.append(("B", _hex(fields[1], 16), _hex(fields[2], 3), _hex(fields[3], 2),
                                     _hex(fields[4], 1), _hex(fields[5], 1)))

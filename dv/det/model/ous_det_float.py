@@ -1,5 +1,4 @@
-"""Floating-point detectors: PDNP max-log-MAP over the whole sector, and the
-one-class Euclidean detector on the same target."""
+"""Floating-point PDNP and one-class detectors over whole sectors."""
 
 import numpy as np
 

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""Bit error rates of the detector models on channel sectors, the word-length
-study, and replay files for the bench."""
+"""Detector BER and word-length studies, and the bench's replay files."""
 
 import argparse
 import json

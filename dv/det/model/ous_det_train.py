@@ -1,5 +1,4 @@
-"""PDNP training from known-data sectors, as software does it, and the
-quantization of the result into profile words."""
+"""PDNP training from known-data sectors and its profile words."""
 
 import math
 
