@@ -10,6 +10,18 @@ windows. A third detector, with one class and no prediction (a Euclidean
 metric to the zone's target), gives the gain of pattern-dependent noise
 prediction. Every figure below names the make target that produced it.
 
+============================== ============================ =====================
+target                         figure                       make target
+============================== ============================ =====================
+bit-exact against the bit-true not run, the detector RTL    ``targets-det``,
+model in every sector          and the replay run are not   ``targets-det-full``
+                               in the tree yet
+bit-true model within 0.2 dB   0.00, 0.02 and 0.02 dB at    ``study-det-ber``
+of the float model at BER 1e-4 PW50/T 1.6, 2.0 and 2.6
+PDNP gain over one class       1.02, 1.32 and above 7.4 dB  ``study-det-ber``
+without prediction, reported
+============================== ============================ =====================
+
 Channel
 -------
 
@@ -158,9 +170,10 @@ larger SHIFT_LLR.
 Bit-exact runs against the RTL
 ------------------------------
 
-``make targets-det`` (CI) and ``make targets-det-full`` replay seeded
-stimulus through the testbench's replay run (``make test-det-replay``) and
-compare every output beat and every sector report with the bit-true model.
+``make targets-det`` (a short set for CI) and ``make targets-det-full``
+replay seeded stimulus through the testbench's replay run (``make
+test-det-replay``) and compare every output beat and every sector report
+with the bit-true model.
 The short set has 15 sectors at PW50/T 1.6, 2.0 and 2.6 with the framing
 corners (empty, one baud, odd, a hole in the last TKEEP, an invalid
 profile, a profile invalidated between sectors, an input bad flag) and
