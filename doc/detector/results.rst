@@ -25,8 +25,9 @@ without prediction, reported
 Channel
 -------
 
-Sectors come from the front end's channel model in Python
-(``ous_common.py`` and ``ous_float.py``). The readback is a sum of
+The channel (``ous_det_channel.py``) follows the front end's channel and
+reuses its Python pieces: the Lorentzian, the zone's equalizer design and
+the floating-point equalizer. The readback is a sum of
 Lorentzian transitions ``1 / (1 + (2t / PW50)^2)`` with Gaussian jitter on
 every transition, white noise is added at the ADC, and the 6-bit ADC code
 is equalized in floating point by the zone's 16-tap FSE to the zone's 3-tap
