@@ -162,5 +162,5 @@ mutants-det:
 mutant-prove-det:
 	@python3 scripts/mutants.py --table $(DET_MUTANT_TABLE) prove $(ID) $(if $(VALID),--valid $(VALID))
 
-CI_TARGETS += test-det-eng test-det-in test-det-ctl mutants-det
-test: test-det-eng test-det-in test-det-ctl
+CI_TARGETS += test-det-model test-det-eng test-det-in test-det-ctl mutants-det
+test: test-det-model test-det-eng test-det-in test-det-ctl

@@ -85,10 +85,11 @@ Three cases have every branch metric of the baud equal to 0:
 - every baud of a sector whose profile is not valid (interface
   specification), which therefore gives raw LLRs of 0.
 
-A baud with metrics 0 carries no channel information. Bauds 0 and 1 still
-get useful LLRs through the later bauds whose samples they reach through
-the target, and a sector from the front end begins with its preamble, so
-nothing of value is lost.
+A baud with metrics 0 carries no channel information. Bauds 0 and 1 get
+their LLRs only through the later samples that they reach through the
+target, so those LLRs are small (baud 0's are near 0 with a trained
+profile). A sector from the front end begins with its preamble, so nothing
+of value is lost.
 
 Recursions
 ----------
