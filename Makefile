@@ -89,6 +89,7 @@ include dv/unit/pck/pck.mk
 include dv/unit/acq/acq.mk
 include dv/tb/model/model.mk
 include dv/tb/tb.mk
+include dv/det/tb/det.mk
 include dv/tb/targets/targets.mk
 include formal/pck/formal.mk
 include formal/formal.mk

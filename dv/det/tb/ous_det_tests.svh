@@ -1,0 +1,745 @@
+// Top-level tests of the detector
+
+class ous_det_tests;
+  ous_det_env env;
+  string name;
+  int checks;
+  bit known;
+
+  function new(ous_det_env env);
+    this.env = env;
+    checks   = 0;
+  endfunction
+
+  function void expect_equal(longint got, longint want, string what);
+    checks++;
+    if (got != want)
+      ous_det_report::error(name, $sformatf("%s: got %0d, expected %0d", what, got, want));
+  endfunction
+
+  function void expect_true(bit condition, string what);
+    checks++;
+    if (!condition) ous_det_report::error(name, what);
+  endfunction
+
+  // A directed sector of `bauds` bauds on profile `dest`
+  function ous_det_sector_item sector(int bauds, int dest = 0, bit in_bad = 1'b0,
+                                      bit uniform = 1'b0);
+    ous_det_sector_item item;
+    item = new();
+    item.bauds = bauds;
+    item.dest = dest;
+    item.in_bad = in_bad;
+    item.malformed = 1'b0;
+    item.uniform = uniform;
+    item.build();
+    return item;
+  endfunction
+
+  function ous_det_sector_item random_sector(
+      bit [OUS_DET_TDEST_W-1:0] dests[$], int malformed_pct = 0, int gap_pct = 0, int gap_max = 8);
+    ous_det_sector_item item;
+    item = new();
+    item.dests = dests;
+    item.malformed_pct = malformed_pct;
+    item.gap_pct = gap_pct;
+    item.gap_max = gap_max;
+    if (!item.randomize()) ous_det_report::error(name, "sector randomization failed");
+    return item;
+  endfunction
+
+  // Sectors in a row; the test checks come from the scoreboard, and the
+  // test itself checks the count that came out
+  task stream(int count, bit [OUS_DET_TDEST_W-1:0] dests[$], int malformed_pct = 0, int gap_pct = 0,
+              int gap_max = 8);
+    longint count_before;
+    count_before = env.sb.sectors_out;
+    for (int n = 0; n < count; n++) begin
+      env.send(random_sector(dests, malformed_pct, gap_pct, gap_max));
+      while (env.source.queue.size() > 400) env.cycles(50);
+    end
+    env.drain();
+    expect_equal(env.sb.sectors_out - count_before, count, "sectors out");
+  endtask
+
+  task read_check(bit [11:0] addr, bit [31:0] want, string what);
+    bit [31:0] v;
+    env.apb.read(addr, v);
+    expect_equal(v, want, what);
+  endtask
+
+  task run(string test_name, output bit known);
+    name  = test_name;
+    known = 1'b1;
+    case (test_name)
+      "smoke": smoke();
+      "regs": regs();
+      "random_len": random_len();
+      "random_dest": random_dest();
+      "prof_switch": prof_switch();
+      "backpressure": backpressure();
+      "long_stall": long_stall();
+      "input_gaps": input_gaps();
+      "frame_err": frame_err();
+      "invalid_prof": invalid_prof();
+      "reset_mid": reset_mid();
+      "random_init": random_traffic();
+      "random": random_traffic();
+      "irq_status": irq_status();
+      "throughput": throughput();
+      "latency": latency();
+      "dd1_odd_sector": dd1_odd_sector();
+      "dd2_full_rate": dd2_full_rate();
+      "dd3_short_switch": dd3_short_switch();
+      "dd4_commit_midstream": dd4_commit_midstream();
+      "dd5_reset_cut": dd5_reset_cut();
+      "dd6_first_bauds": dd6_first_bauds();
+      "dd7_empty_sector": dd7_empty_sector();
+      "dd8_tkeep_hole": dd8_tkeep_hole();
+      "replay": replay();
+      default: known = 1'b0;
+    endcase
+  endtask
+
+  task smoke();
+    int lengths[$] = '{8, 1, 129, 300, 0, 1000};
+    env.load_random_profile(0, 100);
+    foreach (lengths[n]) env.send(sector(lengths[n]));
+    env.drain();
+    expect_equal(env.sb.sectors_out, lengths.size(), "sectors out");
+    read_check(OUS_DET_REG_SECTOR_COUNT, lengths.size(), "SECTOR_COUNT");
+  endtask
+
+  // Every register, strobes and errors; the scoreboard checks each answer
+  task regs();
+    bit [11:0] read_only[$] = '{
+        OUS_DET_REG_CONFIG,
+        OUS_DET_REG_PROF_ACTIVE,
+        OUS_DET_REG_PROF_VALID,
+        OUS_DET_REG_SET_STATUS,
+        OUS_DET_REG_SECTOR_INFO,
+        OUS_DET_REG_SAT_COUNT,
+        OUS_DET_REG_SECTOR_COUNT
+    };
+    bit [31:0] v;
+    bit e;
+    ous_det_profile_item item;
+    read_check(OUS_DET_REG_ID, OUS_DET_ID_VALUE, "ID");
+    env.apb.read(OUS_DET_REG_CONFIG, v);
+    expect_equal(v[3:0], OUS_DET_ENGINES, "CONFIG engines");
+    for (bit [11:0] a = 0; a < 12'h040; a += 4) env.apb.read(a, v);
+
+    // Errors: unmapped, unaligned, read-only, table strobes and words past 24
+    env.apb.access(1'b0, 12'h030, 0, 4'h0, v, e);
+    expect_true(e && v == 0, "unmapped read answers PSLVERR and 0");
+    env.apb.access(1'b0, 12'h7FC, 0, 4'h0, v, e);
+    expect_true(e, "read below the table answers PSLVERR");
+    env.apb.access(1'b0, 12'h00E, 0, 4'h0, v, e);
+    expect_true(e, "unaligned read answers PSLVERR");
+    env.apb.access(1'b1, OUS_DET_REG_ID, 32'hFFFF_FFFF, 4'hF, v, e);
+    expect_true(e, "write to ID answers PSLVERR");
+    foreach (read_only[k]) begin
+      env.apb.access(1'b1, read_only[k], 32'hFFFF_FFFF, 4'hF, v, e);
+      expect_true(e, $sformatf("write to read-only 0x%03h answers PSLVERR", read_only[k]));
+    end
+    env.apb.access(1'b1, OUS_DET_PROF_BASE, 32'h1234_5678, 4'h7, v, e);
+    expect_true(e, "table write with PSTRB 0x7 answers PSLVERR");
+    env.apb.access(1'b1, OUS_DET_PROF_BASE + 12'(4 * 25), 32'h1, 4'hF, v, e);
+    expect_true(e, "table word 25 answers PSLVERR");
+    env.apb.access(1'b0, OUS_DET_PROF_BASE + 12'(128 * 15 + 4 * 31), 0, 4'h0, v, e);
+    expect_true(e, "table word 31 of profile 15 answers PSLVERR");
+
+    // Strobes byte by byte, and PSTRB 0
+    env.apb.write(OUS_DET_REG_IRQ_EN, 32'h1F, 4'h0);
+    read_check(OUS_DET_REG_IRQ_EN, 0, "IRQ_EN after a write with PSTRB 0");
+    env.apb.write(OUS_DET_REG_IRQ_EN, 32'h1F, 4'hE);
+    read_check(OUS_DET_REG_IRQ_EN, 0, "IRQ_EN after a write without byte 0");
+    env.apb.write(OUS_DET_REG_IRQ_EN, 32'hFFFF_FF15, 4'h1);
+    read_check(OUS_DET_REG_IRQ_EN, 32'h15, "IRQ_EN five bits");
+    env.apb.write(OUS_DET_REG_IRQ_EN, 32'h0);
+
+    // Table: shadow words, commit, the old words in the new shadow
+    for (int p = 0; p < OUS_DET_PROFILES; p++) begin
+      item = new();
+      void'(item.randomize());
+      env.load_profile(p, item.profile, 1'b0);
+      env.apb.read(OUS_DET_PROF_BASE + 12'(128 * p + 4 * $urandom_range(24)), v);
+    end
+    for (int w = 0; w < OUS_DET_PROF_WORDS; w++)
+      env.apb.read(OUS_DET_PROF_BASE + 12'(128 * 3 + 4 * w), v);
+    env.apb.write(OUS_DET_REG_PROF_COMMIT, 32'h3, 4'h2);
+    read_check(OUS_DET_REG_PROF_VALID, 0, "commit without PSTRB bit 0 has no effect");
+    env.apb.write(OUS_DET_REG_PROF_COMMIT, 32'hFFF3);
+    read_check(OUS_DET_REG_PROF_ACTIVE, 32'h8, "PROF_ACTIVE after commit of 3");
+    read_check(OUS_DET_REG_PROF_VALID, 32'h8, "PROF_VALID after commit of 3");
+    for (int w = 0; w < OUS_DET_PROF_WORDS; w++)
+      env.apb.read(OUS_DET_PROF_BASE + 12'(128 * 3 + 4 * w), v);
+    env.apb.write(OUS_DET_REG_PROF_COMMIT, 32'h3);
+    read_check(OUS_DET_REG_PROF_ACTIVE, 32'h0, "PROF_ACTIVE after a second commit of 3");
+    for (int p = 0; p < OUS_DET_PROFILES; p++) env.apb.write(OUS_DET_REG_PROF_COMMIT, p);
+    read_check(OUS_DET_REG_PROF_VALID, 32'hFFFF, "every profile valid");
+    env.apb.write(OUS_DET_REG_PROF_INVAL, 32'h0000_A5A5, 4'h1);
+    read_check(OUS_DET_REG_PROF_VALID, 32'hFF5A, "PROF_INVAL low byte only");
+    env.apb.write(OUS_DET_REG_PROF_INVAL, 32'hFFFF_0F00);
+    read_check(OUS_DET_REG_PROF_VALID, 32'hF05A, "PROF_INVAL");
+    read_check(OUS_DET_REG_PROF_INVAL, 0, "PROF_INVAL reads 0");
+    read_check(OUS_DET_REG_PROF_COMMIT, 0, "PROF_COMMIT reads 0");
+
+    // A sector, then its registers, then W1C
+    env.send(sector(200, 1));
+    env.drain();
+    for (bit [11:0] a = 0; a < 12'h030; a += 4) env.apb.read(a, v);
+    env.apb.write(OUS_DET_REG_STATUS, 32'h1E);
+    read_check(OUS_DET_REG_STATUS, 32'h1, "STATUS after clearing all but SECTOR_DONE");
+    env.apb.write(OUS_DET_REG_STATUS, 32'h1, 4'h0);
+    read_check(OUS_DET_REG_STATUS, 32'h1, "STATUS after a clear with PSTRB 0");
+    env.apb.write(OUS_DET_REG_STATUS, 32'hFFFF_FFFF);
+    read_check(OUS_DET_REG_STATUS, 32'h0, "STATUS after clearing all");
+  endtask
+
+  // Random profiles on four zones, half of them matched
+  task setup_profiles(int count, int matched_pct = 80);
+    for (int p = 0; p < count; p++) env.load_random_profile(p, matched_pct);
+  endtask
+
+  task random_len();
+    setup_profiles(1);
+    stream(60, '{0});
+  endtask
+
+  task random_dest();
+    bit [OUS_DET_TDEST_W-1:0] dests[$];
+    setup_profiles(OUS_DET_PROFILES, 60);
+    for (int p = 0; p < OUS_DET_PROFILES; p++) dests.push_back(p);
+    stream(60, dests);
+  endtask
+
+  // Commits and rewrites of the four zones while their sectors stream
+  task prof_switch();
+    bit done;
+    setup_profiles(4);
+    done = 1'b0;
+    fork
+      begin
+        stream(80, '{0, 1, 2, 3});
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          env.cycles($urandom_range(400, 20));
+          if (!done) env.load_random_profile($urandom_range(3));
+        end
+      end
+    join
+  endtask
+
+  task backpressure();
+    setup_profiles(2);
+    env.sink.set_random(50);
+    stream(30, '{0, 1});
+    env.sink.set_random(85);
+    stream(30, '{0, 1});
+    env.sink.set_random(100);
+  endtask
+
+  task long_stall();
+    setup_profiles(2);
+    env.sink.set_random(90, 3, 300, 3000);
+    stream(40, '{0, 1});
+    env.sink.set_random(100);
+  endtask
+
+  task input_gaps();
+    setup_profiles(2);
+    stream(40, '{0, 1}, 0, 30, 40);
+    stream(20, '{0, 1}, 0, 80, 3);
+  endtask
+
+  task frame_err();
+    bit [31:0] v;
+    setup_profiles(2);
+    env.apb.write(OUS_DET_REG_STATUS, 32'h1F);
+    env.send(sector(100, 0));
+    env.drain();
+    env.apb.read(OUS_DET_REG_STATUS, v);
+    expect_true(!v[OUS_DET_ST_FRAME_ERR] && v[OUS_DET_ST_SECTOR_DONE],
+                "STATUS after a well-formed sector: done, no frame error");
+    stream(50, '{0, 1}, 40, 10, 4);
+    env.apb.read(OUS_DET_REG_STATUS, v);
+    expect_true(v[OUS_DET_ST_FRAME_ERR], "FRAME_ERR after malformed sectors");
+    expect_true(env.sb.frame_beats > 0, "malformed beats were sent");
+  endtask
+
+  // Zones 0 to 7, half of them never valid, and invalidations in mid-stream
+  task invalid_prof();
+    bit done;
+    bit [31:0] v;
+    setup_profiles(4);
+    done = 1'b0;
+    fork
+      begin
+        stream(60, '{0, 1, 2, 3, 4, 5, 6, 7});
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          env.cycles($urandom_range(600, 50));
+          if (done) break;
+          if ($urandom_range(1)) env.apb.write(OUS_DET_REG_PROF_INVAL, 32'(1 << $urandom_range(7)));
+          else env.load_random_profile($urandom_range(7));
+        end
+      end
+    join
+    env.apb.read(OUS_DET_REG_STATUS, v);
+    expect_true(v[OUS_DET_ST_PROF_ERR], "PROF_ERR after invalid-profile sectors");
+    expect_true(env.sb.ctl.zero_sectors > 0, "some sectors ran on an invalid profile");
+  endtask
+
+  // Resets in mid-traffic; after each, an APB access and a stream beat in
+  // the first cycle after the synchronized reset
+  task reset_mid();
+    for (int r = 0; r < 4; r++) begin
+      int resets;
+      setup_profiles(2);
+      env.sink.set_random(r % 2 ? 60 : 100);
+      for (int n = 0; n < 12; n++) env.send(random_sector('{0, 1}));
+      env.cycles($urandom_range(3000, 200));
+      resets = env.sb.resets;
+      env.reset_assert();
+      env.cycles($urandom_range(6, 1));
+      env.reset_release();
+      @(posedge env.sys_vif.clk);
+      @(posedge env.sys_vif.clk);
+      fork
+        begin
+          bit [31:0] v;
+          bit e;
+          env.apb.access(1'b0, OUS_DET_REG_PROF_VALID, 0, 4'h0, v, e);
+          expect_true(!e && v == 0, "first access after reset: PROF_VALID 0");
+        end
+        begin
+          if (!env.source.busy()) env.send(sector(40, 1));
+        end
+      join
+      env.sink.set_random(100);
+      env.drain();
+      expect_equal(env.sb.resets - resets, 1, "resets seen");
+    end
+  endtask
+
+  task random_traffic();
+    bit done;
+    setup_profiles(4);
+    env.sink.set_random(80, 2, 50, 400);
+    done = 1'b0;
+    fork
+      begin
+        stream(60, '{0, 1, 2, 3, 4}, 10, 20, 12);
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          bit [31:0] v;
+          env.cycles($urandom_range(300, 10));
+          case ($urandom_range(
+              4
+          ))
+            0: env.load_random_profile($urandom_range(3));
+            1: env.apb.write(OUS_DET_REG_STATUS, $urandom_range(31));
+            2: env.apb.write(OUS_DET_REG_IRQ_EN, $urandom_range(31));
+            default: env.apb.read(12'(4 * $urandom_range(11)), v);
+          endcase
+        end
+      end
+    join
+    env.sink.set_random(100);
+  endtask
+
+  // Register reads back to back in traffic: every read checked at its cycle
+  task irq_status();
+    bit done;
+    setup_profiles(2);
+    env.apb.write(OUS_DET_REG_IRQ_EN, 32'h1F);
+    done = 1'b0;
+    fork
+      begin
+        stream(30, '{0, 1, 5}, 20);
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          bit [31:0] v;
+          env.apb.read(OUS_DET_REG_STATUS, v);
+          env.apb.read(OUS_DET_REG_SET_STATUS, v);
+          env.apb.read(OUS_DET_REG_SECTOR_COUNT, v);
+          env.apb.read(OUS_DET_REG_SECTOR_INFO, v);
+          env.apb.read(OUS_DET_REG_SAT_COUNT, v);
+          if ($urandom_range(3) == 0) env.apb.write(OUS_DET_REG_STATUS, $urandom_range(31));
+          if ($urandom_range(7) == 0) env.apb.write(OUS_DET_REG_IRQ_EN, $urandom_range(31));
+        end
+      end
+    join
+    expect_true(env.sb.apb_reads_checked > 100, "register reads checked");
+  endtask
+
+  // One beat a cycle with the output ready: no stall for sectors of two
+  // windows or more
+  task full_rate(int count, int min_bauds, int max_bauds, bit [OUS_DET_TDEST_W-1:0] dests[$],
+                 string what);
+    longint stalls;
+    longint beats;
+    longint first;
+    longint last;
+    env.sink.set_random(100);
+    for (int n = 0; n < count; n++) begin
+      ous_det_sector_item item;
+      item = sector($urandom_range(max_bauds, min_bauds), dests[n%dests.size()]);
+      env.send(item);
+    end
+    beats = env.source.beats_sent;
+    while (env.source.beats_sent == beats) @(negedge env.sys_vif.clk);
+    env.source.stall_cycles = 0;
+    env.source.count_stalls = 1'b1;
+    first = env.sb.cycle;
+    while (env.source.busy()) @(negedge env.sys_vif.clk);
+    last = env.sb.cycle;
+    env.source.count_stalls = 1'b0;
+    stalls = env.source.stall_cycles;
+    beats = env.source.beats_sent - beats;
+    env.drain();
+    $display("MEASURE %s: %0d beats in %0d cycles, %0d stall cycles", what, beats,
+             last - first + 1, stalls);
+    expect_equal(stalls, 0, {what, ": input stall cycles"});
+  endtask
+
+  task throughput();
+    setup_profiles(1);
+    full_rate(20, OUS_DET_WIN + 1, 4384, '{0}, "throughput random lengths of two windows or more");
+    full_rate(30, OUS_DET_WIN + 1, 3 * OUS_DET_WIN, '{0},
+              "throughput short sectors of two or three windows");
+  endtask
+
+  // Latency of single sectors after an idle input, and in a run
+  task latency();
+    int lengths[$] = '{
+        0,
+        1,
+        8,
+        32,
+        33,
+        64,
+        128,
+        129,
+        160,
+        161,
+        200,
+        255,
+        256,
+        257,
+        288,
+        289,
+        500,
+        1000,
+        4095,
+        4096,
+        4384
+    };
+    setup_profiles(1);
+    env.sb.latency_check = 1'b1;
+    foreach (lengths[n]) begin
+      env.send(sector(lengths[n]));
+      env.drain();
+      $display("MEASURE latency %0d bauds alone: %0d cycles", lengths[n], env.sb.latency_last);
+    end
+    env.sb.latency_max = 0;
+    env.sb.latency_min = 1 << 30;
+    for (int n = 0; n < 40; n++) env.send(sector($urandom_range(4384, 1)));
+    env.drain();
+    $display("MEASURE latency in a run of 40 sectors: %0d to %0d cycles", env.sb.latency_min,
+             env.sb.latency_max);
+    expect_true(env.sb.latency_count >= lengths.size() + 40, "latency measured on every sector");
+  endtask
+
+  task dd1_odd_sector();
+    int lengths[$] = '{4095, 1, 3, 127, 129, 159, 161, 255, 257, 4093, 4095};
+    ous_det_sector_item item;
+    setup_profiles(1);
+    foreach (lengths[n]) env.send(sector(lengths[n]));
+    item = sector(4095);
+    expect_equal(item.items[item.items.size()-1].beat.keep, 8'h7F, "TKEEP of the 4,095-baud TLAST");
+    env.send(item);
+    env.sink.set_random(70);
+    foreach (lengths[n]) env.send(sector(lengths[n]));
+    env.drain();
+    expect_equal(env.sb.sectors_out, 2 * lengths.size() + 1, "sectors out");
+  endtask
+
+  task dd2_full_rate();
+    setup_profiles(1);
+    full_rate(8, 4096, 4096, '{0}, "dd2 full rate, 4,096-baud sectors");
+  endtask
+
+  task dd3_short_switch();
+    setup_profiles(2);
+    full_rate(40, 136, 136, '{0}, "dd3 136-baud sectors on one profile");
+    full_rate(40, 136, 136, '{0, 1}, "dd3 136-baud sectors on two profiles in turn");
+  endtask
+
+  // Zone 5 retrained word by word while its sectors stream
+  task dd4_commit_midstream();
+    bit done;
+    int count_before;
+    setup_profiles(1);
+    env.load_random_profile(5, 100);
+    count_before = env.sb.ctl.commits;
+    done = 1'b0;
+    fork
+      begin
+        for (int n = 0; n < 40; n++) env.send(sector($urandom_range(600, 20), 5));
+        env.drain();
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          ous_det_profile_item item;
+          item = new();
+          item.matched_pct = 100;
+          void'(item.randomize());
+          for (int w = 0; w < OUS_DET_PROF_WORDS && !done; w++) begin
+            env.apb.write(OUS_DET_PROF_BASE + 12'(4 * (OUS_DET_PROF_STRIDE_WORDS * 5 + w)),
+                          item.profile.words[w]);
+            env.cycles($urandom_range(12));
+          end
+          if (!done) env.apb.write(OUS_DET_REG_PROF_COMMIT, 5);
+        end
+      end
+    join
+    expect_true(env.sb.ctl.commits - count_before >= 2, "zone 5 committed in mid-stream");
+    expect_true(env.sb.ctl.copies >= 3, "zone 5 copied again after commits");
+  endtask
+
+  // Reset while an output sector is open; the next sector closes bad.
+  // First with the whole sector taken in, then with the input cut too.
+  task dd5_reset_cut();
+    bit [31:0] v;
+    ous_det_sector_item item;
+    setup_profiles(1);
+    env.send(sector(4096));
+    wait_output_beats(400);
+    reset_pulse();
+    setup_profiles(1);
+    env.send(sector(300));
+    env.drain();
+    expect_equal(env.sb.sectors_out, 1, "sectors out after a cut with the input complete");
+    expect_equal(env.sb.bad_sectors, 1, "the first sector after reset is bad");
+
+    item = new();
+    item.bauds = 4096;
+    item.gap_pct = 60;
+    item.gap_max = 6;
+    item.build();
+    env.send(item);
+    wait_output_beats(100);
+    reset_pulse();
+    expect_true(env.source.busy(), "the input still holds the cut sector's beats");
+    setup_profiles(1);
+    env.send(sector(300));
+    env.drain();
+    expect_equal(env.sb.sectors_out, 3, "sectors out: the rest of the cut one and the next");
+    expect_equal(env.sb.bad_sectors, 2, "only the rest of the cut sector is bad");
+    env.apb.read(OUS_DET_REG_SECTOR_INFO, v);
+    expect_true(!v[OUS_DET_SI_FIRST] && !v[OUS_DET_SI_BAD], "second sector after reset is good");
+  endtask
+
+  task wait_output_beats(int count);
+    longint count_before;
+    count_before = env.sb.beats_out;
+    while (env.sb.beats_out - count_before < count) @(negedge env.sys_vif.clk);
+  endtask
+
+  task reset_pulse();
+    env.reset_assert();
+    env.cycles(3);
+    env.reset_release();
+    @(posedge env.sys_vif.clk);
+    @(posedge env.sys_vif.clk);
+  endtask
+
+  // With w1 = w2 = 0 the samples of bauds 0 and 1 enter no metric, so two
+  // sectors that differ only there give the same beats
+  task dd6_first_bauds();
+    ous_det_profile_item item;
+    ous_det_sector_item  first;
+    ous_det_sector_item  second;
+    item = new();
+    item.matched_pct = 100;
+    void'(item.randomize());
+    for (int c = 0; c < OUS_DET_CLASSES; c++) begin
+      item.profile.w1[c] = 0;
+      item.profile.w2[c] = 0;
+      item.profile.w0[c] = 1;
+    end
+    for (int b = 0; b < OUS_DET_BRANCHES; b++)
+      item.profile.mean[b] = item.channel.ideal(b[4], b[3], b[2]);
+    item.profile.pack();
+    env.load_profile(0, item.profile);
+    // The first sector after reset closes bad, so it is not one of the pairs
+    env.send(sector(20));
+    env.drain();
+    env.sb.keep_delivered = 1'b1;
+    for (int n = 0; n < 6; n++) begin
+      first = sector($urandom_range(300, 3));
+      second = new();
+      second.bauds = first.bauds;
+      second.z = first.z;
+      second.z[0] = (first.z[0] > 0) ? -100 : 100;
+      second.z[1] = (first.z[1] > 0) ? -100 : 100;
+      second.make_beats();
+      env.send(first);
+      env.send(second);
+    end
+    env.drain();
+    for (int n = 0; n < 6; n++)
+      expect_true(env.sb.delivered[2*n] == env.sb.delivered[2*n+1], $sformatf(
+                  "sector pair %0d: same output whatever bauds 0 and 1 hold", n));
+  endtask
+
+  // Empty sectors alone, in runs, first after reset and under backpressure
+  task dd7_empty_sector();
+    longint count_before;
+    setup_profiles(2);
+    env.send(sector(0));
+    env.send(sector(300));
+    for (int n = 0; n < 5; n++) env.send(sector(0, n % 2));
+    env.send(sector(7));
+    env.send(sector(0));
+    env.drain();
+    env.sink.set_random(40, 5, 20, 300);
+    for (int n = 0; n < 40; n++)
+      env.send(sector($urandom_range(3) == 0 ? $urandom_range(400) : 0, n % 2));
+    env.drain();
+    env.sink.set_random(100);
+    env.reset();
+    count_before = env.sb.sectors_out;
+    setup_profiles(1);
+    env.send(sector(0));
+    env.send(sector(50));
+    env.drain();
+    expect_equal(env.sb.sectors_out - count_before, 2, "sectors out since the reset");
+  endtask
+
+  // Every TKEEP with a hole on a TLAST beat
+  task dd8_tkeep_hole();
+    int holes;
+    bit [31:0] v;
+    setup_profiles(1);
+    holes = 0;
+    for (int keep = 0; keep < 256; keep++) begin
+      ous_det_sector_item item;
+      if (((keep + 1) & keep) == 0) continue;
+      item = sector($urandom_range(4) * 8 + 8);
+      item.items[item.items.size()-1].beat.keep = 8'(keep);
+      item.items[item.items.size()-1].beat.data = {$urandom(), $urandom()};
+      env.send(item);
+      holes++;
+    end
+    env.drain();
+    expect_equal(holes, 247, "TKEEP patterns with a hole");
+    expect_equal(env.sb.frame_pulses, holes, "frame error events");
+    env.apb.read(OUS_DET_REG_STATUS, v);
+    expect_true(v[OUS_DET_ST_FRAME_ERR], "FRAME_ERR set");
+  endtask
+
+  // Replay of a stimulus file from the Python harness. APB writes and
+  // ready changes wait until every beat before them has been taken.
+  task replay();
+    string stim;
+    string dump;
+    string line;
+    int fd;
+    int line_number;
+    bit ended;
+    if (!$value$plusargs("DET_STIM=%s", stim) || !$value$plusargs("DET_DUMP=%s", dump)) begin
+      ous_det_report::error(name, "replay needs +DET_STIM and +DET_DUMP");
+      return;
+    end
+    fd = $fopen(stim, "r");
+    if (fd == 0) begin
+      ous_det_report::error(name, {"cannot open ", stim});
+      return;
+    end
+    env.sb.dump_fd = $fopen(dump, "w");
+    if (env.sb.dump_fd == 0) begin
+      ous_det_report::error(name, {"cannot write ", dump});
+      return;
+    end
+    line_number = 0;
+    ended = 1'b0;
+    while (!ended && $fgets(
+        line, fd
+    )) begin
+      string kind;
+      int fields;
+      bit [63:0] data;
+      bit [31:0] a;
+      bit [31:0] b;
+      bit [31:0] c;
+      bit [31:0] d;
+      line_number++;
+      if (line.len() <= 1) continue;
+      kind = line.substr(0, 0);
+      case (kind)
+        "W": begin
+          fields = $sscanf(line, "W %h %h", a, b);
+          if (fields != 2) bad_line(line_number, line);
+          wait_source_empty();
+          env.apb.write(12'(a), b);
+        end
+        "B": begin
+          ous_det_beat beat;
+          fields = $sscanf(line, "B %h %h %h %h %h", data, a, b, c, d);
+          if (fields != 5) bad_line(line_number, line);
+          beat = new();
+          beat.data = data;
+          beat.user = 9'(a);
+          beat.keep = 8'(b);
+          beat.last = c[0];
+          beat.dest = 4'(d);
+          env.source.push_beat(beat);
+        end
+        "G": begin
+          fields = $sscanf(line, "G %d", a);
+          if (fields != 1) bad_line(line_number, line);
+          if (a > 0) env.source.push_gap(a);
+        end
+        "Y": begin
+          fields = $sscanf(line, "Y %d", a);
+          if (fields != 1 || a > 100) bad_line(line_number, line);
+          wait_source_empty();
+          env.sink.set_random(a);
+        end
+        "E": ended = 1'b1;
+        default: bad_line(line_number, line);
+      endcase
+      while (env.source.queue.size() > 2000) env.cycles(100);
+    end
+    $fclose(fd);
+    expect_true(ended, "stimulus ends with E");
+    env.drain();
+    env.sink.set_random(100);
+    $fclose(env.sb.dump_fd);
+    env.sb.dump_fd = 0;
+    $display("MEASURE replay: %0d beats in, %0d beats and %0d sectors out", env.sb.beats_in,
+             env.sb.beats_out, env.sb.sectors_out);
+    expect_true(env.sb.sectors_out > 0 || env.sb.beats_in == 0, "replay delivered its sectors");
+  endtask
+
+  function void bad_line(int line_number, string line);
+    ous_det_report::error(name, $sformatf("stimulus line %0d not understood: %s", line_number, line
+                          ));
+  endfunction
+
+  task wait_source_empty();
+    while (env.source.busy()) @(negedge env.sys_vif.clk);
+  endtask
+endclass
