@@ -211,7 +211,9 @@ reset, [23:20] profile (the sector's TDEST), [24] input bad flag.
 
 SET_STATUS fields, for set ``i`` in [16i+15:16i]: [3:0] profile held,
 [4] loaded, [5] loading, [15:8] sectors that use the set and have not yet
-been written into the output FIFO.
+been written into the output FIFO. A sector that needs a copy changes the
+profile field, sets loading and clears loaded together, and the end of the
+copy sets loaded and clears loading.
 
 Profiles
 --------
@@ -255,7 +257,8 @@ the set it uses. When the first beat of a sector is accepted, its TDEST
 2. Otherwise, if a set holds profile ``p`` and no commit of ``p`` has come
    since that set's copy began, the sector shares that set.
 3. Otherwise the sector needs a new copy. It takes the set that the most
-   recent sector with a valid profile did not use, and its first beat waits
+   recent sector with a valid profile did not use (set 0 when no sector has
+   used a set since reset), and its first beat waits
    in the input unit until no sector in flight uses that set,
    that is until every sector that used it has been written into the output
    FIFO. The loader then copies the live bank of ``p`` into the set.
@@ -286,6 +289,8 @@ commit of ``p`` while a set holds ``p``     the set keeps its copy for the
 PROF_INVAL of ``p`` while sectors use it    they finish on their set; later
                                             sectors on ``p`` are
                                             invalid-profile sectors
+PROF_INVAL of ``p`` and a first beat        the beat chooses as if the
+selecting ``p`` in the same cycle           invalidation had not come
 APB access and a copy                       the access waits for the copy
 two sectors in a row on one profile         the second shares the set, with
                                             no copy
