@@ -1,0 +1,199 @@
+Detector verification
+=====================
+
+The detector is verified at its ports against one transaction-level model
+written from the interface and datapath specifications, without reading
+the RTL. Every output beat, every register read and ``irq`` in every cycle
+are compared with the model, and a bound checker holds the stream and
+reset rules as concurrent assertions.
+
+Environment
+-----------
+
+The testbench (dv/det/tb) is class-based, constrained-random
+SystemVerilog. It runs in the simulator and under Verilator 5, which
+measures line coverage. It contains:
+
+- a source for the input stream that plays beats and idle cycles from a
+  queue, and counts the cycles in which a beat waits for TREADY;
+- a sink for the output TREADY, high in a set percentage of cycles, with
+  long stalls now and then;
+- an APB master, one transfer at a time, with random PPROT;
+- a sector class: its length is drawn with weights on empty sectors, one
+  baud, odd lengths, lengths around 128 and 256 bauds and 3,968 to 4,384
+  bauds, with a random TDEST from the test's list, the input bad flag, one
+  malformed TKEEP and idle input cycles. The samples come from a
+  three-tap partial-response channel with noise, or are uniform;
+- a profile class: tables matched to that channel, with random whitening
+  taps, bias and shifts, or every word random;
+- the bit-true model (``ous_det_model``): TKEEP decoding, branch metrics,
+  the windowed backward and forward recursions in plain integers, the
+  delivered LLR, hard decision, saturated count, TKEEP, TLAST, bad flag and
+  SECTOR_INFO of every sector;
+- a control model: register file, both profile banks, the two active sets
+  with sharing, copies and the set count, status and interrupt;
+- a scoreboard that builds each sector from the accepted input beats,
+  gives it its profile when its first beat issues, and compares its output
+  sector beat by beat;
+- a cycle watchdog that fails a test that hangs.
+
+The model's self-test (``make test-det-model``) checks hand-worked sectors
+of three bauds, the rounding and saturation of the metric, the framing of
+malformed and empty sectors, noise-free sectors of 1 to 4,096 bauds on a
+matched profile (every decision right across window edges and the pad),
+and 60 random sectors against a second form of the recursions. That form
+runs as the hardware does: metrics modulo ``2^OUS_DET_SM_W`` compared by
+the sign of their difference, radix-4 steps, odd bauds formed in the LLR
+pair and ``T'`` relative to state 0. The two forms must agree exactly, and
+every ``T'`` must lie in its stated range.
+
+Register timing
+~~~~~~~~~~~~~~~
+
+Three events of the register timing table happen inside the detector, so
+the testbench takes their cycles from the unit-contract nets of
+``ous_det`` (the ``ous_det_probe_if`` interface). ``in_sec_take`` gives
+cycle ``a`` of a first beat, ``in_frame_err`` (registered) follows cycle
+``a`` of a malformed beat by one cycle, and ``out_sec_done`` gives cycle
+``w``. A copy ends in cycle ``l = a + 8``. The control model applies each
+event so that a read completing in its stated cycle returns the new value
+and one completing a cycle earlier the old one. The first beat of a cycle
+is decided before an APB write of the same cycle takes effect. ``irq`` in
+cycle ``t`` must equal the OR of STATUS AND IRQ_EN as a read in cycle
+``t - 1`` returns them.
+
+The values of ``out_sec_info`` and ``out_sec_sat`` are also compared with
+the model in cycle ``w``. Profile words that were never written read an
+unknown value, so their reads are not compared, and a sector copied from a
+profile with such a word is checked for its framing only.
+
+APB transfers are checked for their wait states: a register access and a
+profile-table write complete in their first access cycle, a table read in
+its second, and none in the eight cycles of a copy. An access that a copy
+or a reset delayed may complete later.
+
+Bound checker
+~~~~~~~~~~~~~
+
+``ous_det_top_chk`` is bound to ``ous_det`` and sees its ports only:
+
+- in reset and in the first cycle after it, TREADY, TVALID, TLAST,
+  PREADY and ``irq`` are low;
+- a beat on either stream holds until it transfers;
+- an output beat has contiguous TKEEP, TKEEP 0xFF before TLAST, 0 in the
+  lanes outside TKEEP, the bad flag only on TLAST and no LLR of -128;
+- every input sector gives one output sector, in order, with the same
+  number of beats and bauds (a FIFO of the input counts inside the
+  checker);
+- the first output sector after every reset closes with the bad flag.
+
+Tests
+-----
+
+Every test asserts. The scoreboard checks all traffic, and each test adds
+checks of its own (the count of sectors out, a status bit, a measured
+figure). The runs are named ``test:seed`` in dv/det/tb/det.mk.
+
+===================== ===============================================================
+test                  what it does
+===================== ===============================================================
+smoke                 six sectors of 0 to 1,000 bauds on one profile
+regs                  every register, PSLVERR cases, byte strobes, the shadow bank
+                      before and after commits, PROF_INVAL, W1C
+random_len            60 sectors of random length on one profile
+random_dest           60 sectors on all 16 profiles, tables of both kinds
+prof_switch           80 sectors on four profiles while profiles are rewritten and
+                      committed at random times
+backpressure          60 sectors with the output ready in 50% and 85% of cycles
+long_stall            40 sectors with output stalls of 300 to 3,000 cycles
+input_gaps            60 sectors with idle input cycles between beats
+frame_err             50 sectors, 40% of them with a malformed TKEEP
+invalid_prof          60 sectors on profiles 0 to 7, four never committed, with
+                      invalidations and commits in mid-stream
+reset_mid             four resets in mid-traffic; after each, an APB access and a
+                      stream beat in the first cycle after the synchronized reset
+random                60 sectors on profiles 0 to 4 (4 never committed) with malformed
+                      beats, input gaps, output stalls and random register traffic
+random_init           ``random`` from a random register state
+irq_status            back-to-back reads of STATUS, SET_STATUS and the sector
+                      registers during traffic, with W1C writes and IRQ_EN changes
+throughput            sectors of 129 to 4,384 bauds and of 129 to 384 bauds back
+                      to back with the output ready; fails on any input stall
+latency               single sectors of 0 to 4,384 bauds after an idle input, then a
+                      run of 40; fails above 200 cycles from TLAST in to TLAST out
+dd1_odd_sector        4,095 bauds (TKEEP 0x7F on TLAST) and other odd lengths
+dd2_full_rate         eight 4,096-baud sectors at one beat a cycle; no stall
+dd3_short_switch      40 back-to-back 136-baud sectors on one profile, then on two
+                      in turn; no stall
+dd4_commit_midstream  profile 5 rewritten word by word and committed while 40 of its
+                      sectors stream; each sector checked on the profile of its copy
+dd5_reset_cut         reset after 400 output beats of a 4,096-baud sector, then after
+                      100 with the input still inside the sector; only the first
+                      sector after each reset is bad
+dd6_first_bauds       pairs of sectors that differ in bauds 0 and 1 only, on a
+                      profile with ``w1 = w2 = 0``, give the same beats
+dd7_empty_sector      empty sectors alone, in runs, under backpressure and first
+                      after reset
+dd8_tkeep_hole        all 247 TKEEP values with a hole on a TLAST beat
+===================== ===============================================================
+
+The directed tests ``dd1`` to ``dd8`` cover the design review's detector
+findings DD-1 to DD-8 in order.
+
+Make targets
+------------
+
+======================== ==================================================================
+target                   what runs
+======================== ==================================================================
+``test-det``             the model self-test and the 25 runs of ``DET_RUNS`` and
+                         ``DET_RAND_RUNS`` in the simulator, two at a time
+``test-det-verilator``   the same runs under Verilator, with line coverage
+``test-det-full``        more seeds of the random tests, outside CI
+``test-det-model``       the model self-test alone
+``test-det-replay``      a stimulus file of the Python harness (below)
+======================== ==================================================================
+
+A run passes on exit status 0 and its ``PASS`` line. A run without a
+verdict fails, and so does the model self-test without its closing count.
+Each run prints its measured figures on ``MEASURE`` lines, which the target
+collects.
+
+Replay
+~~~~~~
+
+``make test-det-replay DET_STIM=stim.txt DET_DUMP=dump.txt`` plays a
+stimulus file of ``W``, ``B``, ``G``, ``Y`` and ``E`` records and writes one
+``O`` line for every output beat. After each TLAST beat it writes one ``I``
+line with SECTOR_INFO and the saturated count. These two come from the
+internal report (``out_sec_info`` and ``out_sec_sat`` in cycle ``w``),
+because an APB read after every sector would slow the stream. A ``W`` or
+``Y`` record waits until every beat before it has been taken, so that it
+lands between the same beats as in the file. The ready pattern of ``Y``
+comes from the run's seed (``DET_SEED``, 1 by default). The scoreboard
+checks the replay as any other run.
+
+Cover points
+------------
+
+============================================ ================================
+cover point                                  test
+============================================ ================================
+empty sector                                 dd7_empty_sector
+sector of one baud                           smoke, dd1_odd_sector
+odd sector, pad baud                         dd1_odd_sector
+sector of exactly 128 and 256 bauds          latency
+last window of 32 bauds or fewer             latency (160, 161, 288, 289)
+TLAST with TKEEP 0 after full beats          smoke, latency
+malformed TKEEP before TLAST                 frame_err
+hole in TKEEP on TLAST                       dd8_tkeep_hole
+input bad flag                               random_len, random
+invalid-profile sector                       invalid_prof
+set shared, set copied, copy waiting         prof_switch, dd3_short_switch
+commit while a set holds the profile         dd4_commit_midstream
+saturated LLR                                random_dest
+output stall longer than the output FIFO     long_stall
+reset with sectors in flight                 reset_mid, dd5_reset_cut
+APB access in the first cycle after reset    reset_mid
+first sector after reset                     every test
+============================================ ================================
