@@ -55,6 +55,11 @@ class ous_det_scoreboard;
   int latency_limit;
   bit latency_check;
 
+  // Cover points of the test plan, by name
+  int covered[string];
+  int out_stall_run;
+  longint first_accept[ous_det_sector];
+
   // Output sectors as text, for tests that compare two of them
   bit keep_delivered;
   string delivered[$];
@@ -107,6 +112,8 @@ class ous_det_scoreboard;
     irq_history[0] = 1'b0;
     irq_history[1] = 1'b0;
     tlast_in_cycle.delete();
+    first_accept.delete();
+    out_stall_run = 0;
     checkable.delete();
     written.delete();
     done_info.delete();
@@ -145,6 +152,7 @@ class ous_det_scoreboard;
     if (sys_vif.mon_cb.rst_n !== 1'b1) begin
       if (since_release != 0) begin
         resets++;
+        if (!idle()) hit("reset with sectors in flight");
         ous_det_report::note("sb", "reset: sectors in flight dropped");
       end
       since_release = 0;
@@ -159,7 +167,10 @@ class ous_det_scoreboard;
       if (apb_vif.mon_cb.psel === 1'b1 && !apb_open) begin
         apb_open  = 1'b1;
         apb_setup = cycle;
+        if (since_release == 3) hit("APB access in the first cycle after reset");
       end
+      if (in_vif.mon_cb.tvalid === 1'b1 && since_release == 3)
+        hit("stream beat offered in the first cycle after reset");
       reset_end = cycle;
       ctl.end_cycle(cycle);
       irq_history[1] = irq_history[0];
@@ -296,6 +307,10 @@ class ous_det_scoreboard;
     end
     sector = sectors[next_take];
     next_take++;
+    if (first_accept.exists(sector)) begin
+      if (cycle - first_accept[sector] > 2) hit("first beat waited to issue");
+      first_accept.delete(sector);
+    end
     if (probe_vif.mon_cb.sec_prof !== sector.profile_index)
       ous_det_report::error("sb", $sformatf(
                             "first beat issues with profile %0d, accepted with TDEST %0d",
@@ -303,6 +318,37 @@ class ous_det_scoreboard;
                             sector.profile_index
                             ));
     ctl.take(cycle, sector);
+    if (sector.zero) hit("invalid-profile sector");
+    else if (ctl.copy_overlaps(cycle + 1, cycle + 1)) hit("set copied");
+    else hit("set shared");
+  endfunction
+
+  function void hit(string name);
+    if (covered.exists(name)) covered[name]++;
+    else covered[name] = 1;
+  endfunction
+
+  function void cover_sector(ous_det_sector sector);
+    int tail;
+    tail = sector.bauds % OUS_DET_WIN;
+    if (sector.bauds == 0) hit("empty sector");
+    if (sector.bauds == 1) hit("sector of one baud");
+    if (sector.bauds % 2 == 1) hit("odd sector");
+    if (sector.bauds == OUS_DET_WIN || sector.bauds == 2 * OUS_DET_WIN)
+      hit("sector of 128 or 256 bauds");
+    if (sector.bauds > OUS_DET_WIN && tail > 0 && tail <= OUS_DET_WARM)
+      hit("last window of 32 bauds or fewer");
+    if (sector.bauds > 0 && sector.bauds % OUS_DET_LANES == 0)
+      hit("TLAST with TKEEP 0 after full beats");
+    foreach (sector.beats_in[m]) begin
+      if (!sector.beats_in[m].last && sector.beats_in[m].keep != '1)
+        hit("malformed TKEEP before TLAST");
+      if (sector.beats_in[m].last && ((sector.beats_in[m].keep + 1) & sector.beats_in[m].keep) != 0)
+        hit("hole in TKEEP on TLAST");
+    end
+    if (sector.in_bad) hit("input bad flag");
+    if (sector.first) hit("first sector after reset");
+    if (sector.saturated > 0) hit("saturated LLR");
   endfunction
 
   function void finish_take();
@@ -335,6 +381,7 @@ class ous_det_scoreboard;
       open_sector.first = first_pending;
       first_pending = 1'b0;
       sectors.push_back(open_sector);
+      first_accept[open_sector] = cycle;
     end
     open_sector.beats_in.push_back(b);
     if ((!b.last && b.keep != '1) || (b.last && ((b.keep + 1) & b.keep) != 0)) frame_beats++;
@@ -384,6 +431,10 @@ class ous_det_scoreboard;
 
   function void monitor_output();
     ous_det_beat b;
+    if (out_vif.mon_cb.tvalid === 1'b1 && out_vif.mon_cb.tready !== 1'b1) begin
+      out_stall_run++;
+      if (out_stall_run == 4 * OUS_DET_OUT_DEPTH) hit("output stall longer than the output FIFO");
+    end else out_stall_run = 0;
     if (out_vif.mon_cb.tvalid === 1'b1 && out_vif.mon_cb.tlast === 1'b1 && out_tlast_valid < 0)
       out_tlast_valid = cycle;
     if (!(out_vif.mon_cb.tvalid === 1'b1 && out_vif.mon_cb.tready === 1'b1)) return;
@@ -425,6 +476,7 @@ class ous_det_scoreboard;
     what = $sformatf("sector %0d (%0d bauds, TDEST %0d)", sectors_out, sector.bauds,
                      sector.profile_index);
     sectors_out++;
+    cover_sector(sector);
     if (keep_delivered) begin
       string text;
       text = "";
@@ -486,6 +538,10 @@ class ous_det_scoreboard;
     checkable.delete(sector);
     done_info.delete(sector);
     done_sat.delete(sector);
+  endfunction
+
+  function void print_cover(string test_name);
+    foreach (covered[name]) $display("COVER %s: %s %0d", test_name, name, covered[name]);
   endfunction
 
   function void final_check();

@@ -90,6 +90,7 @@ module ous_det_tb_top;
     if (!known) ous_det_report::error("tb", {"unknown test ", test_name});
     env.drain();
     env.sb.final_check();
+    env.sb.print_cover(test_name);
     if (tests.checks == 0) ous_det_report::error("tb", "the test made no check of its own");
     if (env.sb.sectors_out == 0 && test_name != "regs")
       ous_det_report::error("tb", "no sector came out");

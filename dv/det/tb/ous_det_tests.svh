@@ -17,6 +17,10 @@ class ous_det_tests;
       ous_det_report::error(name, $sformatf("%s: got %0d, expected %0d", what, got, want));
   endfunction
 
+  function void expect_cover(string point);
+    expect_true(env.sb.covered.exists(point), {"cover point not reached: ", point});
+  endfunction
+
   function void expect_true(bit condition, string what);
     checks++;
     if (!condition) ous_det_report::error(name, what);
@@ -231,6 +235,8 @@ class ous_det_tests;
         end
       end
     join
+    expect_cover("set shared");
+    expect_cover("set copied");
   endtask
 
   task backpressure();
@@ -247,6 +253,7 @@ class ous_det_tests;
     env.sink.set_random(90, 3, 300, 3000);
     stream(40, '{0, 1});
     env.sink.set_random(100);
+    expect_cover("output stall longer than the output FIFO");
   endtask
 
   task input_gaps();
@@ -268,6 +275,7 @@ class ous_det_tests;
     env.apb.read(OUS_DET_REG_STATUS, v);
     expect_true(v[OUS_DET_ST_FRAME_ERR], "FRAME_ERR after malformed sectors");
     expect_true(env.sb.frame_beats > 0, "malformed beats were sent");
+    expect_cover("malformed TKEEP before TLAST");
   endtask
 
   // Zones 0 to 7, half of them never valid, and invalidations in mid-stream
@@ -293,6 +301,7 @@ class ous_det_tests;
     env.apb.read(OUS_DET_REG_STATUS, v);
     expect_true(v[OUS_DET_ST_PROF_ERR], "PROF_ERR after invalid-profile sectors");
     expect_true(env.sb.ctl.zero_sectors > 0, "some sectors ran on an invalid profile");
+    expect_cover("invalid-profile sector");
   endtask
 
   // Resets in mid-traffic; after each, an APB access and a stream beat in
@@ -325,6 +334,9 @@ class ous_det_tests;
       env.drain();
       expect_equal(env.sb.resets - resets, 1, "resets seen");
     end
+    expect_cover("APB access in the first cycle after reset");
+    expect_cover("stream beat offered in the first cycle after reset");
+    expect_cover("reset with sectors in flight");
   endtask
 
   task random_traffic();
@@ -472,6 +484,7 @@ class ous_det_tests;
     foreach (lengths[n]) env.send(sector(lengths[n]));
     env.drain();
     expect_equal(env.sb.sectors_out, 2 * lengths.size() + 1, "sectors out");
+    expect_cover("odd sector");
   endtask
 
   task dd2_full_rate();
@@ -626,6 +639,7 @@ class ous_det_tests;
     env.send(sector(50));
     env.drain();
     expect_equal(env.sb.sectors_out - count_before, 2, "sectors out since the reset");
+    expect_cover("empty sector");
   endtask
 
   // Every TKEEP with a hole on a TLAST beat
@@ -648,6 +662,7 @@ class ous_det_tests;
     expect_equal(env.sb.frame_pulses, holes, "frame error events");
     env.apb.read(OUS_DET_REG_STATUS, v);
     expect_true(v[OUS_DET_ST_FRAME_ERR], "FRAME_ERR set");
+    expect_cover("hole in TKEEP on TLAST");
   endtask
 
   // Replay of a stimulus file from the Python harness. APB writes and
