@@ -44,12 +44,12 @@ Trellis
 -------
 
 Bits ``a_k`` are 0 or 1, and bit 1 is the positive NRZ level. The state
-before baud ``k`` holds the four bits before it and is numbered
+before baud ``k`` holds the four bits before it and is numbered::
 
     s_k = 8 a_(k-1) + 4 a_(k-2) + 2 a_(k-3) + a_(k-4)
 
 The branch at baud ``k`` adds ``a_k`` and is numbered by its five-bit
-pattern
+pattern::
 
     b = 16 a_k + s_k
 
@@ -66,7 +66,7 @@ The sector's samples are ``z_0 .. z_(N-1)``, 8-bit two's complement as the
 stream carries them. A profile (interface specification) gives for each
 class ``c`` the taps ``w0_c``, ``w1_c``, ``w2_c``, the bias ``lambda_c`` and
 for each branch ``b`` the mean ``m_b``, with two shifts ``SHIFT_E`` and
-``SHIFT_LLR``. For baud ``k`` of a sector:
+``SHIFT_LLR``. For baud ``k`` of a sector::
 
     f_c(k)  = w0_c z_k + w1_c z_(k-1) + w2_c z_(k-2)              (OUS_DET_F_W bits, exact)
     e_b(k)  = ssat_E( round_SHIFT_E( f_(b>>2)(k) - m_b ) )          (E = OUS_DET_E_W)
@@ -93,12 +93,12 @@ nothing of value is lost.
 Recursions
 ----------
 
-The forward and backward state metrics are
+The forward and backward state metrics are::
 
     alpha_(k+1)(s') = min over b with b >> 1 = s'   of alpha_k(b mod 16) + BM_k(b)
     beta_k(s)       = min over b with b mod 16 = s  of BM_k(b) + beta_(k+1)(b >> 1)
 
-and the raw LLR of baud ``k`` is
+and the raw LLR of baud ``k`` is::
 
     T_k(b)  = alpha_k(b mod 16) + BM_k(b) + beta_(k+1)(b >> 1)
     L_k     = min over b < 16 of T_k(b)  -  min over b >= 16 of T_k(b)
@@ -126,7 +126,7 @@ so comparing them by the sign of their ``OUS_DET_SM_W``-bit difference
 gives the true order. With ``OUS_DET_BM_W = 8`` the bound is 1,530 against
 2,048.
 
-The LLR unit first takes each metric relative to that of state 0,
+The LLR unit first takes each metric relative to that of state 0::
 
     a'(s) = (alpha_k(s) - alpha_k(0)) mod 2^SM, read as signed
     b'(s) = (beta_(k+1)(s) - beta_(k+1)(0)) mod 2^SM, read as signed
@@ -143,7 +143,7 @@ Delivered LLR
 ~~~~~~~~~~~~~
 
 The delivered LLR keeps the sign of ``L_k`` and shifts its magnitude, which
-truncates toward zero and keeps the output symmetric:
+truncates toward zero and keeps the output symmetric::
 
     llr_k = sign(L_k) * min( |L_k| >> SHIFT_LLR , 2^(OUS_DET_LLR_W-1) - 1 )
 
@@ -228,12 +228,22 @@ A window is opened on an engine by the first beat of its sector that it
 needs (beat ``16 j - 5`` or the sector's first beat), and closed by its
 last needed beat (beat ``16 j + 19``) or by the sector's TLAST beat,
 whichever comes first. An engine can take a window when one half of its
-sample buffer is free and it holds no open window. The window goes to the
-lowest-numbered engine that can take it. A window whose history beats
+sample buffer is free and it holds no open window. The engines are
+searched in turn, starting from the engine after the one that took the
+previous window (engine 0 after reset), and the window goes to the first
+one that can take it. A window whose history beats
 (``16 j - 5`` to ``16 j - 1``) were captured but whose own first beat never
 comes, because the sector ended, is cancelled: its half is freed and it
-leaves no trace. At one beat a cycle the rule deals the windows out to the
-engines in turn.
+leaves no trace, and the search pointer stays where it was before it. At
+one beat a cycle the rule deals the windows out to the engines in turn, and
+an engine that is still busy is skipped, so that a sector of short and
+long windows does not leave its long windows always on the same engines.
+
+The rule is not simply the lowest-numbered engine that can take the window.
+In a 384-baud sector after an idle input, engine 0 can take window 2 (its
+window 0 is closed and it has a free half), but its forward unit is busy
+with window 0 until about cycle 166, so window 2 would come out about 204
+cycles after the TLAST beat. Dealt in turn, window 2 goes to engine 2.
 
 Inside an engine the windows go through the backward unit, the forward
 unit and the output buffer in the order they were opened. Each stage waits
@@ -276,34 +286,91 @@ The cycle counts of an engine's pipeline are localparams:
 ======================== ===== ==============================================
 localparam               value from, to
 ======================== ===== ==============================================
-OUS_DET_LAT_BM           5     step issued, its branch metrics at the ACS
-OUS_DET_LAT_LLR          4     forward step's alpha registered, its two
-                               LLRs written into the output buffer
+OUS_DET_LAT_BM           3     cycle a step is issued, end of the cycle its
+                               branch metrics and two-baud sums are
+                               registered; the ACS adds them in the next
+                               cycle
+OUS_DET_LAT_LLR          4     end of that cycle, end of the cycle the
+                               step's two LLRs are written into the output
+                               buffer
 ======================== ===== ==============================================
 
-A recursion issues one radix-4 step a cycle, from its start cycle, with no
-bubble inside a window. Step ``i`` (from 0) issued in cycle ``t + i`` has its
-metrics registered at the end of cycle ``t + i + OUS_DET_LAT_BM``. The
-forward pass starts ``OUS_DET_LAT_BM + 1`` cycles of margin after the
-backward pass's last kept beta is written, less its own warm-up, so with a
-32-baud forward warm-up it overlaps the last 16 steps of the backward pass.
+A pass issues one step a cycle from its start cycle, with no bubble inside
+a window, and a step issued in cycle ``t`` is in the ACS in cycle ``t + 4``.
+The backward pass of a window with span ``S = eb - s`` issues ``S / 2``
+steps. Step ``i`` covers bauds ``s + S - 2 - 2i`` and ``s + S - 1 - 2i``, and
+the last one, which covers bauds ``s`` and ``s + 1``, only writes
+``beta_(s+2)``. The forward pass issues ``Lp / 2 + w`` steps, with ``w = 0``
+for the first window of a sector and 16 for the others. Step ``i`` covers
+bauds ``fs + 2i`` and ``fs + 2i + 1``, and the last one only feeds the LLR
+unit. So each pass takes one step more than its recursion has, and a full
+window costs 80 cycles in each direction.
+
+A backward step writes the metrics it starts from into the LIFO in its ACS
+cycle, when it is one of the last ``Lp / 2`` steps. With the backward start
+in cycle ``B``, the writes therefore fall in cycles ``B + 4 + (S - Lp) / 2``
+to ``B + 3 + S / 2``. Forward step ``i`` with ``i >= w`` reads its beta in
+cycle ``F + 3 + i``, one cycle before its ACS cycle, with the forward start
+in cycle ``F``.
+
+The sequencer starts a pass in the first cycle in which all its conditions
+hold. A window counts as closed from the cycle after the engine sees its
+close.
+
+============= ===============================================================
+pass          starts when
+============= ===============================================================
+backward      the window is closed and is the oldest one not yet started;
+              its set is loaded (or its profile is invalid); the backward
+              unit has issued its last step; and the window before it on
+              the engine, if that one is still held, has started its
+              forward pass at least ``w' + 3`` cycles before, ``w'`` being
+              that pass's ``w``, so that its first LIFO read is done
+forward       the window's backward pass started at least
+              ``max(S / 2 - w, 0) + 1`` cycles before; the forward unit has
+              issued its last step; and the output buffer is empty
+============= ===============================================================
+
+The forward rule puts the first LIFO read in cycle ``B + S / 2 + 4``, one
+cycle after the last write, and when ``S / 2 >= w`` (every window except a
+last window of fewer than 32 bauds) the window's last LLRs are written in
+cycle ``B + (S + Lp) / 2 + 7``. A sample buffer half is freed at the end of
+the forward pass's last issue cycle, and ``eng_take`` shows it from the next
+cycle.
 
 At one beat a cycle with window ``j``'s own first beat accepted in cycle 0,
-its last needed beat is accepted in cycle 19 and the schedule is:
+a full window (``S = 160``, ``Lp = 128``, ``w = 16``) runs as follows, with
+the input unit issuing a beat the cycle after it is accepted:
 
 ============================================= ===============================
 work                                          cycles
 ============================================= ===============================
-window opened (history beats)                 -5
-backward pass issues its 79 steps             21 to 99
-forward pass issues its 79 steps              85 to 163
-LLRs written to the output buffer             about 106 to 173
-sample buffer half freed                      about 164
-same half needed by window ``j + 12``         187
+window opened by beat ``16 j - 5``, seen by   -3
+the engine
+last needed beat accepted, close seen by the  19, 21
+engine
+backward pass issues its 80 steps             22 to 101
+LIFO writes                                   42 to 105
+forward pass issues its 80 steps              87 to 166
+LIFO reads                                    106 to 169
+LLRs written to the output buffer             110 to 173, row ``r``
+                                              complete in ``113 + 4r``
+sample buffer half freed, ``eng_take`` high   end of 166, 167
+backward pass of window ``j + 6`` on the same may start from 106, starts at
+engine                                        118
+output buffer released for window ``j + 6``   by 182
+same half needed by window ``j + 12``         issued in 188
 ============================================= ===============================
 
-The exact cycles follow from the input unit's and the engine's pipeline
-depths in the units page.
+So a half comes free 21 cycles before it is needed, and the output unit
+has 8 cycles after the last row of a window is written to release it before
+the engine's next forward pass waits.
+
+A window closed by the TLAST beat accepted in cycle ``x`` starts its
+backward pass in cycle ``x + 3``. A full last window (``S = Lp = 128``) then
+writes its last LLRs in cycle ``x + 138``. The slowest case is the window
+before a last window of 32 bauds, which is closed by the same TLAST beat and
+has ``S = 160``, and it writes its last LLRs in cycle ``x + 154``.
 
 Latency and throughput
 ----------------------

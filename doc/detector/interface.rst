@@ -55,7 +55,7 @@ A beat transfers when ``s_axis_tvalid`` and ``s_axis_tready`` are both
 high. Samples are 8-bit two's complement, lane 0 the oldest. A sector is
 the run of beats up to and including a beat with TLAST. The first beat
 after a TLAST beat, or after reset, starts the next sector, and its TDEST
-selects the sector's profile. TDEST on the other beats is ignored, as are
+selects the sector's profile when the beat leaves the input unit. TDEST on the other beats is ignored, as are
 TUSER [7:0] (the front end's tentative bits). TUSER[8], the bad flag, is
 read on the TLAST beat only.
 
@@ -65,7 +65,8 @@ of bauds it carries. The front end closes a sector whose baud count is a
 multiple of 8 with a TLAST beat of TKEEP 0, and that beat carries no baud.
 A sector of one TLAST beat with TKEEP 0 is empty.
 
-A malformed beat sets the sticky FRAME_ERR status bit and closes its
+A malformed beat sets the sticky FRAME_ERR status bit when it leaves the
+input unit, and closes its
 sector with the bad flag. The sector is still detected and framed:
 
 ================================== ==========================================
@@ -198,8 +199,9 @@ of STATUS AND IRQ_EN, registered, so it follows a change one cycle later.
 bit name        set when
 === =========== =============================================================
 0   SECTOR_DONE a TLAST beat is written into the output FIFO
-1   PROF_ERR    a sector starts on a profile that is not valid
-2   FRAME_ERR   a malformed input beat is accepted (Input stream)
+1   PROF_ERR    a sector's first beat is issued on a profile that is not
+                valid
+2   FRAME_ERR   a malformed input beat is issued (Input stream)
 3   LLR_SAT     a sector with a saturated LLR is written into the output
                 FIFO
 4   LOAD_DONE   the loader finishes copying a profile into an active set
@@ -211,9 +213,11 @@ reset, [23:20] profile (the sector's TDEST), [24] input bad flag.
 
 SET_STATUS fields, for set ``i`` in [16i+15:16i]: [3:0] profile held,
 [4] loaded, [5] loading, [15:8] sectors that use the set and have not yet
-been written into the output FIFO. A sector that needs a copy changes the
-profile field, sets loading and clears loaded together, and the end of the
-copy sets loaded and clears loading.
+been written into the output FIFO. A set keeps its profile and its loaded
+bit until its next copy begins, whatever commits and invalidations come.
+The first beat of a sector that needs a copy changes the profile field,
+sets loading and clears loaded together, and the end of the copy sets
+loaded and clears loading.
 
 Profiles
 --------
@@ -249,19 +253,21 @@ Active sets
 
 The engines never read the profile RAM. The detector has two active sets,
 register copies of one profile each, and every window carries the index of
-the set it uses. When the first beat of a sector is accepted, its TDEST
-``p`` selects the profile:
+the set it uses. When the first beat of a sector leaves the input unit
+(is issued), its TDEST ``p`` selects the profile with the valid bits,
+marks and sets of that cycle, whatever happened while the beat waited:
 
 1. If profile ``p`` is not valid, the sector is an invalid-profile sector.
    It uses no set, and its first beat is accepted at once.
 2. Otherwise, if a set holds profile ``p`` and no commit of ``p`` has come
    since that set's copy began, the sector shares that set.
 3. Otherwise the sector needs a new copy. It takes the set that the most
-   recent sector with a valid profile did not use (set 0 when no sector has
-   used a set since reset), and its first beat waits
-   in the input unit until no sector in flight uses that set,
+   recent sector with a valid profile did not use (set 0 for the first one
+   after reset), and its first beat waits in the input unit until no sector
+   in flight uses that set,
    that is until every sector that used it has been written into the output
-   FIFO. The loader then copies the live bank of ``p`` into the set.
+   FIFO, and until the loader is idle or in the last cycle of a copy. The
+   loader then copies the live bank of ``p`` into the set.
 
 The copy starts in the cycle after the first beat leaves the input unit
 and takes
@@ -289,8 +295,11 @@ commit of ``p`` while a set holds ``p``     the set keeps its copy for the
 PROF_INVAL of ``p`` while sectors use it    they finish on their set; later
                                             sectors on ``p`` are
                                             invalid-profile sectors
-PROF_INVAL of ``p`` and a first beat        the beat chooses as if the
-selecting ``p`` in the same cycle           invalidation had not come
+PROF_INVAL of ``p`` and a first beat        the beat chooses as if the write
+selecting ``p`` in the same cycle           had not come
+commit or PROF_INVAL of ``p`` while the     the beat chooses when it is
+first beat selecting ``p`` waits in the     issued, so it sees the commit
+input unit                                  or the invalidation
 APB access and a copy                       the access waits for the copy
 two sectors in a row on one profile         the second shares the set, with
                                             no copy

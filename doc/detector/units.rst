@@ -60,7 +60,8 @@ ctl_sec_grant       in  1    the first beat may issue (combinational)
 ctl_sec_set         in  1    set the sector uses (combinational)
 ctl_sec_zero        in  1    the profile is not valid (combinational)
 in_sec_take         out 1    the first beat issues (combinational)
-in_frame_err        out 1    a malformed beat was issued
+in_frame_err        out 1    a malformed beat was issued (high in the
+                             cycle after it issues)
 ord_valid           out 1    order FIFO not empty
 ord_data            out 36   head entry (below)
 out_ord_pop         in  1    output unit takes the head entry
@@ -76,28 +77,38 @@ come. Two windows can close in one cycle (a TLAST beat in the first four
 beats of a window closes the window before it too), and one window can
 close while another is cancelled.
 
+An engine reads ``in_win_first``, ``in_win_set`` and ``in_win_zero`` with
+the open strobe, and ``in_win_len``, ``in_win_span``, ``in_win_pad``,
+``in_win_last`` and ``in_win_tail`` with the close strobe. Beat
+``16 j - 5 + o`` of a sector is captured at offset ``o`` of window ``j``'s
+half, so the window's own first beat is always at offset 5 and window 0
+leaves offsets 0 to 4 unwritten. ``in_win_pad`` is set for every window
+whose span ends on the pad baud. That includes the window before the last
+one when the last window is shorter than its warm-up, and only the last
+window delivers LLRs up to the pad.
+
 Order FIFO entry (``OUS_DET_ORDER_DEPTH`` entries), pushed when a beat that
 starts a window (``b mod 16 = 0``, with at least one baud) or a TLAST beat
 is issued, one entry a cycle at most:
 
-======== ==== ================================================================
-field    bits meaning
-======== ==== ================================================================
-win      0    the entry carries a window
-engine   3:1  the window's engine
-end      4    the entry carries a sector end; a window in the same entry
-              comes first
-tail     8:5  bauds on the TLAST beat, 0 to 8
-in_bad   9    input bad flag
-frame    10   frame error in the sector
-zero     11   invalid profile
-first    12   first sector after reset
+======== ===== ===============================================================
+field    bits  meaning
+======== ===== ===============================================================
+win      0     the entry carries a window
+engine   3:1   the window's engine
+end      4     the entry carries a sector end; a window in the same entry
+               comes first
+tail     8:5   bauds on the TLAST beat, 0 to 8
+in_bad   9     input bad flag
+frame    10    frame error in the sector
+zero     11    invalid profile
+first    12    first sector after reset
 prof     16:13 TDEST of the sector
-set      17   set of the sector
+set      17    set of the sector
 count    33:18 baud count modulo 2^16
-set_use  34   the sector holds a set (valid profile)
-rsvd     35   0
-======== ==== ================================================================
+set_use  34    the sector holds a set (valid profile)
+rsvd     35    0
+======== ===== ===============================================================
 
 Control unit
 ------------
@@ -115,13 +126,15 @@ in_sec_req,         in  1, 4 sector request (combinational)
 in_sec_prof
 ctl_sec_grant       out 1    combinational from registers and the request:
                              profile invalid, or a set shared, or the set
-                             to load is free
+                             to load is free and the loader idle or in its
+                             last cycle
 ctl_sec_set         out 1    set to use (combinational)
 ctl_sec_zero        out 1    profile not valid (combinational)
 in_sec_take         in  1    the first beat issues; a copy starts in the
                              next cycle when one is needed
-in_frame_err        in  1    STATUS.FRAME_ERR event
-ctl_set_data        out 2x800 active set i, word w in [800i+32w+31:800i+32w]
+in_frame_err        in  1    STATUS.FRAME_ERR event, one cycle after the
+                             beat issues
+ctl_set_data        out 1600 active set i, word w in [800i+32w+31:800i+32w]
 ctl_set_ready       out 2    set i holds a finished copy
 out_sec_done        in  1    a TLAST beat is written into the output FIFO
 out_sec_info        in  32   its SECTOR_INFO value
@@ -133,7 +146,9 @@ out_sec_set
 A copy that starts in cycle ``c`` reads RAM rows in cycles ``c`` to
 ``c + 6`` and writes set words in ``c + 1`` to ``c + 7``, so
 ``ctl_set_ready`` of the set rises in cycle ``c + 8``. No APB access
-completes in cycles ``c`` to ``c + 7``.
+completes in cycles ``c`` to ``c + 7``. An access that waits for the copy
+completes in ``c + 8`` at the earliest, a profile-table read included,
+because its RAM read is issued in ``c + 7``.
 
 Engine
 ------
@@ -168,6 +183,12 @@ out_ob_release      in  1    head window finished, buffer freed
 
 Output buffer rows: row ``r`` holds bauds ``s + 8r`` to ``s + 8r + 7``.
 
+``eng_take`` falls in the cycle the engine sees ``in_win_open``, so opens in
+two successive cycles never land on one engine. A window enters the output
+buffer when its forward pass starts, which raises ``eng_ob_valid``.
+``out_ob_release`` clears the row count, the saturation count and the read
+pointer, and a pop in the same cycle has no effect.
+
 Output unit
 -----------
 
@@ -178,8 +199,11 @@ beat: the tail row of the last window (``tail`` lanes, read from the engine
 of the sector's last window) or an empty beat, with the bad flag, and then
 releases that window. Every beat goes into the output FIFO
 (``OUS_DET_OUT_DEPTH`` beats), which drives ``m_axis_*``. The output unit
-keeps the sector's saturated count from ``eng_ob_sat`` of each released
-window and reports the sector on ``out_sec_*`` in the cycle its TLAST beat
+releases a window that is not its sector's last after popping its 16th
+row, and the last window after writing the TLAST beat. It keeps the
+sector's saturated count from ``eng_ob_sat`` of each window, the last
+window's included (all its rows are written by the time the TLAST beat
+is), and reports the sector on ``out_sec_*`` in the cycle its TLAST beat
 is written.
 
 =================== === ==== ================================================
