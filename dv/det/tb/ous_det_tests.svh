@@ -450,6 +450,7 @@ class ous_det_tests;
         257,
         288,
         289,
+        384,
         500,
         1000,
         4095,
@@ -513,11 +514,20 @@ class ous_det_tests;
         done = 1'b1;
       end
       begin
+        int round;
+        round = 0;
         while (!done) begin
           ous_det_profile_item item;
           item = new();
           item.matched_pct = 100;
           void'(item.randomize());
+          // Now and then an invalidation between commits, which first
+          // beats still waiting in the input unit must see
+          round++;
+          if (round % 3 == 0) begin
+            env.apb.write(OUS_DET_REG_PROF_INVAL, 32'h20);
+            env.cycles($urandom_range(60, 1));
+          end
           for (int w = 0; w < OUS_DET_PROF_WORDS && !done; w++) begin
             env.apb.write(OUS_DET_PROF_BASE + 12'(4 * (OUS_DET_PROF_STRIDE_WORDS * 5 + w)),
                           item.profile.words[w]);
