@@ -119,14 +119,16 @@ irq_status            back-to-back reads of STATUS, SET_STATUS and the sector
                       registers during traffic, with W1C writes and IRQ_EN changes
 throughput            sectors of 129 to 4,384 bauds and of 129 to 384 bauds back
                       to back with the output ready; fails on any input stall
-latency               single sectors of 0 to 4,384 bauds (384 among them) after an idle input, then a
-                      run of 40; fails above 200 cycles from TLAST in to TLAST out
+latency               single sectors of 0 to 4,384 bauds (384 among them) after an
+                      idle input, then a run of 40; fails above 200 cycles from
+                      TLAST in to TLAST out
 dd1_odd_sector        4,095 bauds (TKEEP 0x7F on TLAST) and other odd lengths
 dd2_full_rate         eight 4,096-baud sectors at one beat a cycle; no stall
 dd3_short_switch      40 back-to-back 136-baud sectors on one profile, then on two
                       in turn; no stall
-dd4_commit_midstream  profile 5 rewritten word by word, invalidated and committed while 40 of its
-                      sectors stream; each sector checked on the profile of its copy
+dd4_commit_midstream  profile 5 rewritten word by word, invalidated and committed
+                      while 40 of its sectors stream; each sector checked on the
+                      profile of its copy
 dd5_reset_cut         reset after 400 output beats of a 4,096-baud sector, then after
                       100 with the input still inside the sector; only the first
                       sector after each reset is bad
