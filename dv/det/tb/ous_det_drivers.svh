@@ -9,6 +9,8 @@ class ous_det_source;
   int gap_left;
   longint beats_sent;
   longint stall_cycles;
+  int stall_run;
+  int stall_notes;
   bit count_stalls;
 
   function new(virtual ous_det_in_if vif);
@@ -16,6 +18,8 @@ class ous_det_source;
     gap_left = 0;
     beats_sent = 0;
     stall_cycles = 0;
+    stall_run = 0;
+    stall_notes = 0;
     count_stalls = 1'b0;
     drive_idle();
   endfunction
@@ -56,9 +60,18 @@ class ous_det_source;
     forever begin
       @(vif.mon_cb);
       if (offered != null && vif.mon_cb.tvalid === 1'b1 && vif.mon_cb.tready === 1'b1) begin
-        offered = null;
+        if (stall_run > 0 && count_stalls && stall_notes < 20) begin
+          ous_det_report::note("source", $sformatf(
+                               "input stalled %0d cycles before beat %0d", stall_run, beats_sent));
+          stall_notes++;
+        end
+        stall_run = 0;
+        offered   = null;
         beats_sent++;
-      end else if (offered != null && count_stalls) stall_cycles++;
+      end else if (offered != null && count_stalls) begin
+        stall_cycles++;
+        stall_run++;
+      end
       @(negedge vif.clk);
       if (offered != null) continue;
       while (gap_left == 0 && queue.size() > 0 && queue[0].gap) gap_left = queue.pop_front().cycles;

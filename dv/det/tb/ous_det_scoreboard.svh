@@ -223,6 +223,8 @@ class ous_det_scoreboard;
                             output bit [31:0] write_data, output bit [3:0] write_strb);
     bit [11:0] addr;
     int nominal;
+    int table_profile;
+    int table_word;
     write_pending = 1'b0;
     if (apb_vif.mon_cb.psel !== 1'b1) begin
       apb_open = 1'b0;
@@ -245,7 +247,8 @@ class ous_det_scoreboard;
     addr = apb_vif.mon_cb.paddr;
     apb_transfers++;
     apb_open = 1'b0;
-    nominal  = (!apb_vif.mon_cb.pwrite && addr >= OUS_DET_PROF_BASE && !(addr[1:0] != 0)) ? 2 : 1;
+    nominal = (!apb_vif.mon_cb.pwrite && ctl.table_address(addr, table_profile, table_word)) ? 2 :
+        1;
     if (ctl.copy_overlaps(cycle, cycle))
       ous_det_report::error("apb", $sformatf(
                             "transfer at 0x%03h completes during a profile copy", addr));
@@ -301,6 +304,7 @@ class ous_det_scoreboard;
 
   function void take();
     ous_det_sector sector;
+    int copies;
     if (next_take >= sectors.size()) begin
       ous_det_report::error("sb", "a sector's first beat issues, but no sector waits for it");
       return;
@@ -317,9 +321,10 @@ class ous_det_scoreboard;
                             probe_vif.mon_cb.sec_prof,
                             sector.profile_index
                             ));
+    copies = ctl.copies;
     ctl.take(cycle, sector);
     if (sector.zero) hit("invalid-profile sector");
-    else if (ctl.copy_overlaps(cycle + 1, cycle + 1)) hit("set copied");
+    else if (ctl.copies != copies) hit("set copied");
     else hit("set shared");
   endfunction
 
