@@ -436,7 +436,9 @@ class ous_det_tests;
     int lengths[$] = '{
         0,
         1,
+        7,
         8,
+        16,
         32,
         33,
         64,
