@@ -150,7 +150,8 @@ APB
 
 The slave follows APB4 with the front end's rules. An access takes a setup
 cycle and at least one access cycle. Register accesses and profile-table
-writes have no wait state, and a profile-table read has one. While the
+writes have no wait state, and a read of a mapped profile-table word has
+one. An access answered with PSLVERR has no wait state. While the
 loader copies a profile into an active set, every access waits (PREADY
 low) until the copy ends, and then completes as it would have.
 
