@@ -244,3 +244,10 @@ on one profile, and on two in turn              (59% of full rate), both
 The runs ``throughput``, ``latency``, ``dd2_full_rate`` and
 ``dd3_short_switch`` therefore fail, and the other 22 runs and the model
 self-test pass. The whole list takes about 2 minutes on 2 cores.
+
+Under Verilator, ``make test-det-verilator`` stops every run at the first
+profile copy, on the assertion ``a_data_from_copy`` of the control unit's
+checker for set 1, whose words do not change there. The simulator passes
+the same runs, so we take it for a Verilator fault in ``$changed`` on that
+checker's generate-local slice. With that checker left out of the file
+list, the same 25 runs give the same verdicts as in the simulator.
