@@ -67,10 +67,12 @@ the model in cycle ``w``. Profile words that were never written read an
 unknown value, so their reads are not compared, and a sector copied from a
 profile with such a word is checked for its framing only.
 
-APB transfers are checked for their wait states: a register access and a
-profile-table write complete in their first access cycle, a table read in
-its second, and none in the eight cycles of a copy. An access that a copy
-or a reset delayed may complete later.
+APB transfers are checked for their exact wait states: a register access,
+a profile-table write and an access answered with PSLVERR complete in
+their first access cycle, a read of a mapped table word in its second, and
+none in the eight cycles of a copy. An access that would complete during a
+copy completes in the cycle after the copy's last one (``c + 8``). Only an
+access that a reset delayed may complete later.
 
 Bound checker
 ~~~~~~~~~~~~~
@@ -192,6 +194,7 @@ hole in TKEEP on TLAST                       dd8_tkeep_hole
 input bad flag                               random_len, random
 invalid-profile sector                       invalid_prof
 set shared, set copied, copy waiting         prof_switch, dd3_short_switch
+APB access waiting for a copy                prof_switch, dd4_commit_midstream
 commit while a set holds the profile         dd4_commit_midstream
 saturated LLR                                random_dest
 output stall longer than the output FIFO     long_stall

@@ -90,6 +90,23 @@ class ous_det_ctl_model;
     return 1'b0;
   endfunction
 
+  // Completion cycle of an access that could complete in `nominal`: an
+  // access that meets a copy completes in the cycle after it
+  function longint apb_due(longint nominal);
+    longint due;
+    bit moved;
+    due = nominal;
+    do begin
+      moved = 1'b0;
+      foreach (copy_first[k])
+      if (due >= copy_first[k] && due <= copy_first[k] + COPY_LAST - 1) begin
+        due   = copy_first[k] + COPY_LAST;
+        moved = 1'b1;
+      end
+    end while (moved);
+    return due;
+  endfunction
+
   function bit irq_level();
     return |(status & irq_en);
   endfunction

@@ -225,6 +225,7 @@ class ous_det_scoreboard;
     int nominal;
     int table_profile;
     int table_word;
+    longint due;
     write_pending = 1'b0;
     if (apb_vif.mon_cb.psel !== 1'b1) begin
       apb_open = 1'b0;
@@ -252,21 +253,14 @@ class ous_det_scoreboard;
     if (ctl.copy_overlaps(cycle, cycle))
       ous_det_report::error("apb", $sformatf(
                             "transfer at 0x%03h completes during a profile copy", addr));
-    if (cycle < apb_setup + nominal)
-      ous_det_report::error("apb", $sformatf(
-                            "transfer at 0x%03h completes after %0d access cycles, expected %0d",
-                            addr,
-                            cycle - apb_setup,
-                            nominal
-                            ));
-    else if (cycle > apb_setup + nominal && !ctl.copy_overlaps(
-            apb_setup, cycle - 1
-        ) && !(reset_end >= apb_setup - 1 && cycle <= reset_end + 1 + nominal))
+    due = ctl.apb_due(apb_setup + nominal);
+    if (due > apb_setup + nominal) hit("APB access waited for a copy");
+    if (cycle != due && !(reset_end >= apb_setup - 1 && cycle <= reset_end + 1 + nominal))
       ous_det_report::error("apb", $sformatf(
                             "transfer at 0x%03h took %0d access cycles, expected %0d",
                             addr,
                             cycle - apb_setup,
-                            nominal
+                            due - apb_setup
                             ));
     if (apb_vif.mon_cb.pwrite === 1'b1) begin
       bit want_err;

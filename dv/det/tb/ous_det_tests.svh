@@ -541,6 +541,7 @@ class ous_det_tests;
     join
     expect_true(env.sb.ctl.commits - count_before >= 2, "zone 5 committed in mid-stream");
     expect_true(env.sb.ctl.copies >= 3, "zone 5 copied again after commits");
+    expect_cover("APB access waited for a copy");
   endtask
 
   // Reset while an output sector is open; the next sector closes bad.
