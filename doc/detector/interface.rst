@@ -150,7 +150,8 @@ APB
 
 The slave follows APB4 with the front end's rules. An access takes a setup
 cycle and at least one access cycle. Register accesses and profile-table
-writes have no wait state, and a profile-table read has one. While the
+writes have no wait state, and a read of a mapped profile-table word has
+one. An access answered with PSLVERR has no wait state. While the
 loader copies a profile into an active set, every access waits (PREADY
 low) until the copy ends, and then completes as it would have.
 
@@ -215,6 +216,9 @@ SET_STATUS fields, for set ``i`` in [16i+15:16i]: [3:0] profile held,
 [4] loaded, [5] loading, [15:8] sectors that use the set and have not yet
 been written into the output FIFO. A set keeps its profile and its loaded
 bit until its next copy begins, whatever commits and invalidations come.
+The first beat of a sector that needs a copy changes the profile field,
+sets loading and clears loaded together, and the end of the copy sets
+loaded and clears loading.
 
 Profiles
 --------
