@@ -152,7 +152,7 @@ include dv/det/unit/in/in.mk
 # Deliberate test bugs of the detector, the rows of the units whose own
 # tests pass: make mutants-det DET_MUTANT_UNITS=ous_det_eng
 DET_MUTANT_TABLE := dv/mutants/det_mutants.tsv
-DET_MUTANT_UNITS ?= ous_det_ctl,ous_det_in
+DET_MUTANT_UNITS ?= ous_det_ctl,ous_det_in,ous_det_out
 
 .PHONY: mutants-det
 mutants-det:
@@ -163,5 +163,5 @@ mutants-det:
 mutant-prove-det:
 	@python3 scripts/mutants.py --table $(DET_MUTANT_TABLE) prove $(ID) $(if $(VALID),--valid $(VALID))
 
-CI_TARGETS += test-det-model test-det-eng test-det-in test-det-ctl mutants-det
-test: test-det-model test-det-eng test-det-in test-det-ctl
+CI_TARGETS += test-det test-det-model test-det-eng test-det-in test-det-ctl mutants-det
+test: test-det test-det-model test-det-eng test-det-in test-det-ctl

@@ -214,3 +214,30 @@ Weaknesses
   zone exactly and designs the joint taps from the known reader amplitudes.
   Nothing in the block estimates them, so the figures assume software
   that knows both.
+
+Soft detector
+-------------
+
+- Under back-to-back sectors the detector falls behind its input. With
+  the output always ready, eight 4,096-baud sectors stall the input for 81
+  cycles in 4,104 beats (``dd2_full_rate``), back-to-back 136-baud sectors
+  run at 59 % of one beat a cycle (``dd3_short_switch``), mixed sectors of
+  129 to 4,384 bauds stall (``throughput``), and the latency grows to 329
+  cycles against the 200 allowed (``latency``). A sector after an idle
+  input comes out 162 cycles after its TLAST beat at most. The output unit
+  leaves a bubble at some window and sector ends, which the input never
+  gives back at the same rate, and each engine's single output buffer
+  holds its next forward pass behind the in-order output. The four runs
+  are in ``make test-det-known`` and ``make test-det-full``, outside CI.
+- ``make test-det-verilator`` stops at the first profile copy on the
+  control checker's ``a_data_from_copy``, which Verilator evaluates wrongly
+  on a slice inside a generate block. The simulator passes the same runs.
+- ``make targets-det`` and ``make targets-det-full`` (bit-exact RTL
+  against the Python bit-true model through the replay run, and the bit
+  error rates) have not been run on the RTL.
+- The chained run of ``ous_1r`` into ``ous_det`` is not built.
+- Of the engine's 12 mutant rows, 4 are killed by ``make test-det-eng``.
+  Rows 7, 10 and 11 widen a zero pad that the assignment cuts off again,
+  and rows 2, 4, 9 and 12 change only a reset value that no output shows;
+  none of the seven is proved equivalent yet, so the engine's rows are not
+  in CI.

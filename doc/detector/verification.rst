@@ -37,7 +37,7 @@ measures line coverage. It contains:
   sector beat by beat;
 - a cycle watchdog that fails a test that hangs.
 
-The model's self-test (``make test-det-model``) checks hand-worked sectors
+The model's self-test (``make test-det-sv-model``) checks hand-worked sectors
 of three bauds, the rounding and saturation of the metric, the framing of
 malformed and empty sectors, noise-free sectors of 1 to 4,096 bauds on a
 matched profile (every decision right across window edges and the pad),
@@ -150,11 +150,13 @@ Make targets
 ======================== ==================================================================
 target                   what runs
 ======================== ==================================================================
-``test-det``             the model self-test and the 25 runs of ``DET_RUNS`` and
+``test-det``             the model self-test and the 21 runs of ``DET_RUNS`` and
                          ``DET_RAND_RUNS`` in the simulator, two at a time
+``test-det-known``       the runs of ``DET_KNOWN_RUNS``, which fail today (known
+                         issues), outside CI
 ``test-det-verilator``   the same runs under Verilator, with line coverage
 ``test-det-full``        more seeds of the random tests, outside CI
-``test-det-model``       the model self-test alone
+``test-det-sv-model``    the SV model's self-test alone
 ``test-det-replay``      a stimulus file of the Python harness (below)
 ======================== ==================================================================
 
