@@ -28,8 +28,9 @@ lint-slang:
 
 # Compile only, warnings allowed: tells a mutant that does not build
 .PHONY: compile
+COMPILE_TOPS ?= $(TOPS) $(DET_TOPS)
 compile:
-	@for top in $(TOPS) $(DET_TOPS); do \
+	@for top in $(COMPILE_TOPS); do \
 	  verilator --lint-only -Wno-fatal --top-module $$top -f rtl/$$top.f > /dev/null || exit 1; \
 	done
 
@@ -156,7 +157,8 @@ DET_MUTANT_UNITS ?= ous_det_ctl,ous_det_in,ous_det_out
 
 .PHONY: mutants-det
 mutants-det:
-	@python3 scripts/mutants.py --table $(DET_MUTANT_TABLE) run --units $(DET_MUTANT_UNITS)
+	@python3 scripts/mutants.py --table $(DET_MUTANT_TABLE) --compile "compile COMPILE_TOPS=ous_det" \
+	  run --units $(DET_MUTANT_UNITS)
 
 # Equivalence proof of one detector row: make mutant-prove-det ID=n
 .PHONY: mutant-prove-det

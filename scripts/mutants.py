@@ -20,6 +20,7 @@ import sys
 import time
 
 TABLE = "dv/mutants/mutants.tsv"
+COMPILE = "compile"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
 
 # Fixed operator list, tried in this order on each drawn line
@@ -211,7 +212,7 @@ def run_row(root, work, row, timeout, keep=False):
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
-    build = subprocess.run(make_command(copy, "compile"), capture_output=True, text=True)
+    build = subprocess.run(make_command(copy, COMPILE), capture_output=True, text=True)
     if build.returncode != 0:
         return "no-build", ""
     start = time.time()
@@ -470,9 +471,10 @@ def prove_qualified(row, module, work, gate_file, valid, start="", undefined="")
 
 
 def main():
-    global TABLE
+    global TABLE, COMPILE
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default=TABLE, help="mutant table, one for each block")
+    parser.add_argument("--compile", default=COMPILE, help="make target that tells a mutant that does not build")
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--seed", default="ouessant")
@@ -493,6 +495,7 @@ def main():
     prove_parser.add_argument("--undefined", default="", help="outputs left undefined until the start bit")
     args = parser.parse_args()
     TABLE = args.table
+    COMPILE = args.compile
     if args.command == "prove":
         return prove(args)
     if args.command == "draw":
