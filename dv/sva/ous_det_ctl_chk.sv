@@ -166,6 +166,12 @@ module ous_det_ctl_chk (
       assign count = ctl_set_count[OUS_DET_SET_CNT_W*s+:OUS_DET_SET_CNT_W];
       assign data  = ctl_set_data[OUS_DET_PROF_BITS*s+:OUS_DET_PROF_BITS];
 
+      // Words of the cycle before. A registered copy stands in for $changed
+      // and $stable, which Verilator evaluates wrongly on this slice.
+      logic [OUS_DET_PROF_BITS-1:0] data_q;
+
+      always_ff @(posedge clk) data_q <= data;
+
       // Count stays in range
       a_count_floor :
       assert property (@(posedge clk) disable iff (live !== 1'b1)
@@ -191,18 +197,14 @@ module ous_det_ctl_chk (
       ) == s);
 
       a_data_from_copy :
-      assert property (@(posedge clk) disable iff (live !== 1'b1) $changed(
-          data
-      ) |-> $past(
+      assert property (@(posedge clk) disable iff (live !== 1'b1) data != data_q |-> $past(
           ctl_copy_run && ctl_load_set == s && !ctl_set_ready[s]
       ));
 
       // Ready and words hold while sectors use the set
       a_ready_held :
       assert property (@(posedge clk) disable iff (live !== 1'b1)
-          count != '0 && ctl_set_ready[s] |=> ctl_set_ready[s] && $stable(
-          data
-      ));
+          count != '0 && ctl_set_ready[s] |=> ctl_set_ready[s] && data == data_q);
 
       c_set_wait :
       cover property (@(posedge clk) disable iff (live !== 1'b1)
