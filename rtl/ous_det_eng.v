@@ -178,6 +178,7 @@ module ous_det_eng (
   wire    [              BAUDS-1:0] llr_wr_bit;
   wire    [              BAUDS-1:0] llr_wr_sat;
   wire    [OUS_DET_SHIFT_LLR_W-1:0] ob_shift;
+  wire                              ob_room;
   wire    [OUS_DET_SHIFT_LLR_W-1:0] ob_load_shift;
 
   integer                           stage;
@@ -198,7 +199,7 @@ module ous_det_eng (
       .win_tail          (win_tail),
       .win_cancel        (win_cancel),
       .ctl_set_ready     (ctl_set_ready),
-      .ob_valid          (eng_ob_valid),
+      .ob_room           (ob_room),
       .eng_take          (eng_take),
       .seq_cap_half      (seq_cap_half),
       .seq_bwd_valid     (seq_bwd_valid),
@@ -391,6 +392,7 @@ module ous_det_eng (
       .llr_wr_bit    (llr_wr_bit),
       .llr_wr_sat    (llr_wr_sat),
       .ob_shift      (ob_shift),
+      .ob_room       (ob_room),
       .eng_ob_valid  (eng_ob_valid),
       .eng_ob_rows   (eng_ob_rows),
       .eng_ob_data   (eng_ob_data),

@@ -21,7 +21,7 @@ module ous_det_eng_seq (
     win_tail,
     win_cancel,
     ctl_set_ready,
-    ob_valid,
+    ob_room,
     eng_take,
     seq_cap_half,
     seq_bwd_valid,
@@ -93,7 +93,7 @@ module ous_det_eng_seq (
   input wire [OUS_DET_KEEP_CNT_W-1:0] win_tail;
   input wire win_cancel;
   input wire [OUS_DET_SETS-1:0] ctl_set_ready;
-  input wire ob_valid;
+  input wire ob_room;
   output wire eng_take;
   output wire seq_cap_half;
   output wire seq_bwd_valid;
@@ -218,10 +218,10 @@ module ous_det_eng_seq (
   assign seq_bwd_start = seq_valid_q[bh] && seq_closed_q[bh] && !seq_bwd_q[bh] && seq_set_ok &&
       (seq_bwd_left_q == {SLOT_W{1'b0}}) && seq_lifo_clear;
 
-  // Forward start: backward far enough, unit free, output buffer empty
+  // Forward start: backward far enough, unit free, an output buffer slot free
   assign fh = seq_fwd_next_q;
   assign seq_fwd_start = seq_valid_q[fh] && seq_bwd_q[fh] && !seq_fwd_q[fh] &&
-      (seq_hand_q == {WAIT_W{1'b0}}) && (seq_fwd_left_q == {SLOT_W{1'b0}}) && !ob_valid;
+      (seq_hand_q == {WAIT_W{1'b0}}) && (seq_fwd_left_q == {SLOT_W{1'b0}}) && ob_room;
 
   // Step counts of a starting window: Lp / 2 kept betas and LLR pairs,
   // span / 2 backward steps, Lp / 2 plus the warm-up forward steps. The pad

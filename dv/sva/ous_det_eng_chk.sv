@@ -22,6 +22,7 @@ module ous_det_eng_chk (
     seq_cap_half,
     seq_bwd_start,
     seq_fwd_start,
+    seq_ob_len,
     seq_bwd_valid,
     seq_bwd_half,
     seq_fwd_valid,
@@ -71,6 +72,7 @@ module ous_det_eng_chk (
   input logic seq_cap_half;
   input logic seq_bwd_start;
   input logic seq_fwd_start;
+  input logic [OUS_DET_LEN_W-1:0] seq_ob_len;
   input logic seq_bwd_valid;
   input logic seq_bwd_half;
   input logic seq_fwd_valid;
@@ -143,8 +145,6 @@ module ous_det_eng_chk (
       expect_valid |-> lifo_rd_data == expect_data);
 
   // Pass interlocks
-  a_fwd_room :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) seq_fwd_start |-> !eng_ob_valid);
 
   a_fwd_after_bwd :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -219,18 +219,40 @@ module ous_det_eng_chk (
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       seq_fwd_start |-> number[seq_fwd_half] == fwd_count);
 
-  // Output buffer: rows never run ahead of the window, pops never ahead of rows
+  // Output buffer: two windows at most, the oldest shown, rows never run
+  // ahead of the window, pops never ahead of rows
+  logic [1:0] held;
+  logic [OUS_DET_LEN_W-1:0] held_len[2];
   logic [ROW_CNT_W-1:0] popped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      held   <= '0;
       popped <= '0;
-    end else if (out_ob_release || seq_fwd_start) begin
-      popped <= '0;
-    end else if (out_ob_pop) begin
-      popped <= popped + 1'b1;
+    end else begin
+      held <= held + 2'(seq_fwd_start) - 2'(out_ob_release);
+      if (out_ob_release) held_len[0] <= held_len[1];
+      if (seq_fwd_start) begin
+        if (held == 2'd0 || (held == 2'd1 && out_ob_release)) held_len[0] <= seq_ob_len;
+        else held_len[1] <= seq_ob_len;
+      end
+      if (out_ob_release) popped <= '0;
+      else if (out_ob_pop) popped <= popped + 1'b1;
     end
   end
+
+  a_fwd_room :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) seq_fwd_start |-> held != 2'd2);
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) out_ob_release |-> held != 2'd0);
+
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) eng_ob_valid == (held != 2'd0));
+
+  a_head_oldest :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      eng_ob_valid |-> eng_ob_len == held_len[0]);
 
   a_rows_bound :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -239,6 +261,9 @@ module ous_det_eng_chk (
   a_pop_written :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       out_ob_pop |-> eng_ob_valid && popped < eng_ob_rows);
+
+  c_two_held :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) held == 2'd2);
 
   c_two_windows :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) seq_valid == 2'b11 && seq_open);
@@ -271,6 +296,7 @@ bind ous_det_eng ous_det_eng_chk u_eng_chk (
     .seq_cap_half  (u_seq.seq_cap_half),
     .seq_bwd_start (u_seq.seq_bwd_start),
     .seq_fwd_start (u_seq.seq_fwd_start),
+    .seq_ob_len    (u_seq.seq_ob_len),
     .seq_bwd_valid (u_seq.seq_bwd_valid),
     .seq_bwd_half  (u_seq.seq_bwd_half),
     .seq_fwd_valid (u_seq.seq_fwd_valid),

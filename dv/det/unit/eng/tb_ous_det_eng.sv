@@ -376,6 +376,7 @@ module tb_ous_det_eng;
   bit counted;
   bit release_armed;
   bit just_released;
+  bit head_fresh;
 
   function automatic int stall_pick(int normal_max);
     if (stall_pct > 0 && $urandom_range(999) < stall_pct) begin
@@ -397,6 +398,7 @@ module tb_ous_det_eng;
         head = flight[0];
         popped = 0;
         prev_rows = 0;
+        head_fresh = 1'b1;
         counted = 1'b0;
         release_armed = 1'b0;
         wait_left = sched ? 0 : stall_pick(2);
@@ -419,7 +421,10 @@ module tb_ous_det_eng;
              head.name(),
              head.tail
              ));
-      if ($isunknown(eng_ob_rows) || rows < prev_rows || rows > prev_rows + 1 || rows > head.rows())
+      // A head that waited behind the window before it may show rows at once
+      if ($isunknown(
+              eng_ob_rows
+          ) || rows < prev_rows || (rows > prev_rows + 1 && !head_fresh) || rows > head.rows())
         fail($sformatf(
              "eng_ob_rows %0d after %0d, %0d rows in %s",
              eng_ob_rows,
@@ -428,6 +433,7 @@ module tb_ous_det_eng;
              head.name()
              ));
       else begin
+        head_fresh = 1'b0;
         for (int r = prev_rows; r < rows; r++) head.row_seen[r] = cycle;
         if (rows != prev_rows) last_progress = cycle;
         prev_rows = rows;
@@ -501,15 +507,16 @@ module tb_ous_det_eng;
     end
   endtask
 
-  // A half is surely held by every window behind the head, and by the
-  // head while it has more than three rows to write
+  // A half is surely held by the head while it has more than three rows to
+  // write, and then by the window behind it, whose forward pass cannot have
+  // started. The output buffer holds two windows, so every window from the
+  // third on holds a half too.
   function automatic int halves_held();
     int held = 0;
+    bit head_writing = out_state == OutRun && flight.size() > 0 && prev_rows + 3 < flight[0].rows();
     foreach (flight[i]) begin
       if (flight[i].open_cycle >= cycle) continue;
-      if (i == 0 && out_state == OutRun) begin
-        if (prev_rows + 3 < flight[0].rows()) held++;
-      end else held++;
+      if (i >= 2 || head_writing) held++;
     end
     return held;
   endfunction
