@@ -71,6 +71,14 @@ baud 120. The ``ous_1r`` figures were measured before the harness took
 the hand-off at the first baud that the new timing serves, which moves
 the baud where a sector with ``m`` other than 0 is read by one.
 
+The soft detector misses its throughput and latency requirements under
+back-to-back input. Sectors of two windows or more stall the input at most
+lengths below 4,096 bauds, and 40 sectors of random length reach a latency
+of 217 cycles against the 200 required. The runs ``throughput``,
+``latency``, ``dd3_short_switch`` and ``rate_sweep`` of ``make test-det``
+fail for this. The detector's datapath specification (Latency and
+throughput) gives the figures and the known cause.
+
 Checks not run
 --------------
 

@@ -219,7 +219,7 @@ Engines
 There are six engines (``OUS_DET_ENGINES``). Each has one backward unit,
 one forward unit, one LLR unit, branch-metric units for two bauds a cycle
 in each direction, a sample buffer of two halves, the beta LIFO and an
-output buffer. An engine holds at most two windows, one in each half of its
+output buffer of two windows. An engine holds at most two windows, one in each half of its
 sample buffer.
 
 Dispatch
@@ -254,7 +254,7 @@ for the next:
   profile set is loaded, the backward unit is free, and the forward pass of
   the window before it on the same engine has read its first LIFO entry;
 - the forward pass of a window starts when the forward unit is free, the
-  output buffer has room for the whole window, and the window's backward
+  output buffer has a free slot for the whole window, and the window's backward
   pass is close enough to its end that the first beta the forward pass
   reads is written before it (Engine schedule);
 - a sample buffer half is freed when the forward pass has read the
@@ -329,7 +329,8 @@ backward      the window is closed and is the oldest one not yet started;
               that pass's ``w``, so that its first LIFO read is done
 forward       the window's backward pass started at least
               ``max(S / 2 - w, 0) + 1`` cycles before; the forward unit has
-              issued its last step; and the output buffer is empty
+              issued its last step; and the output buffer holds at most
+              one window
 ============= ===============================================================
 
 The forward rule puts the first LIFO read in cycle ``B + S / 2 + 4``, one
@@ -362,20 +363,22 @@ LLRs written to the output buffer             110 to 173, row ``r``
 sample buffer half freed, ``eng_take`` high   end of 166, 167
 backward pass of window ``j + 6`` on the same may start from 106, starts at
 engine                                        118
-output buffer released for window ``j + 6``   by 182
+output buffer slot for window ``j + 6``       freed by the release of window
+                                              ``j - 6``, needed by 182
 same half needed by window ``j + 12``         issued in 188
 ============================================= ===============================
 
-So a half comes free 21 cycles before it is needed, and the output unit
-has 8 cycles after the last row of a window is written to release it before
-the engine's next forward pass waits.
+So a half comes free 21 cycles before it is needed. Because the output
+buffer holds two windows, the output unit has 104 cycles after the last row
+of a window is written to release it before the engine's forward pass after
+next waits.
 
 A window closed by the TLAST beat accepted in cycle ``x`` starts its
 backward pass in cycle ``x + 3``. A full last window (``S = Lp = 128``)
 then writes its last LLRs in cycle ``x + 138`` when it is alone on its
-engine. Behind a window of the same engine that is still in the output
-buffer, its forward pass waits for that window's release, so its last LLRs
-come later. The slowest case is the window before a last window of 32
+engine. When both slots of its engine's output buffer still hold windows,
+its forward pass waits for the older one's release, so its last LLRs come
+later. The slowest case is the window before a last window of 32
 bauds, which is closed by the same TLAST beat and has ``S = 160``, and it
 writes its last LLRs in cycle ``x + 154``.
 
@@ -392,11 +395,61 @@ figures, in cycles from the cycle the TLAST beat is accepted to the cycle
 the TLAST output beat is first valid, are given in the table below with the
 make target that measures them.
 
-======================================= =======================================
-case                                    latency
-======================================= =======================================
-set by the detector's pipelines          stated after the engine is built
-======================================= =======================================
+================================================ =======
+case (``make test-det``, run ``latency``)        cycles
+================================================ =======
+empty sector alone                               6
+1 baud alone                                     16
+7 bauds alone                                    22
+8 bauds alone                                    23
+16, 32 and 64 bauds alone                        31, 47, 79
+33 bauds alone                                   48
+128 bauds alone                                  143
+129 bauds alone                                  144
+160 to 4,384 bauds alone                         162
+40 back-to-back sectors of 1 to 4,384 bauds      162 to 217
+================================================ =======
+
+A sector of 160 bauds or more measures 162 cycles alone whether its last
+window is full (256, 384 or 4,096 bauds) or has 32 bauds or fewer, because
+the window before the last one then ends at the sector's end too.
+
+The no-stall bound is not met yet. Back-to-back sectors of one length from
+129 bauds up stall the input for most lengths, on one profile and on two in
+turn alike, and so does the random mix of the ``throughput`` run. The table
+gives the stall cycles of 30 sectors of each length (``make test-det``, run
+``rate_sweep``).
+
+=========== ============ ==================
+bauds       input beats  input stall cycles
+=========== ============ ==================
+129         510          128
+136         540          116
+144         570          97
+160         630          101
+176         690          62
+192         750          35
+224         870          16
+256         990          3
+257         990          216
+288         1,110        117
+320         1,230        44
+384         1,470        3
+385         1,470        190
+448         1,710        0
+512         1,950        9
+640         2,430        14
+1,024       3,870        9
+4,096       4,104        0 (8 sectors, run ``dd2_full_rate``)
+=========== ============ ==================
+
+One cause is known. With the windows dealt in turn, the engines that take
+each sector's window 0, which has no forward warm-up and so cannot overlap
+its passes, can be the same few engines sector after sector. For 136-baud
+sectors, two windows each, these are every second engine. The stalls of sectors whose last window has one baud (257 and 385
+bauds) and the few of longer sectors (512 to 1,024 bauds) have not been
+traced. Under the random lengths of the ``latency`` run the worst latency
+is 217 cycles, above the requirement.
 
 Input and output part
 ~~~~~~~~~~~~~~~~~~~~~
@@ -428,10 +481,11 @@ it. An empty sector after an idle input takes one cycle to issue, one to
 the order FIFO's head and one into the output unit's entry queue, and then
 the three cycles of a row.
 
-The no-stall bound and the cost of a profile switch are stated in the same
-way. The requirement is a latency of at most 200 cycles for any sector with
-the output ready, and one input beat a cycle for sectors of two windows or
-more.
+The requirement is a latency of at most 200 cycles for any sector with the
+output ready, and one input beat a cycle for sectors of two windows or
+more. A profile switch between sectors costs nothing measurable: every
+length of the ``rate_sweep`` run stalls exactly as much on two profiles in
+turn as on one.
 
 Guidance to software: training a profile
 ----------------------------------------

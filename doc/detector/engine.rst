@@ -25,8 +25,8 @@ unit                what it does
 ``ous_det_lifo``    64 entries of 16 state metrics on three 64 x 64
                     ``ous_ram_1r1w`` wrappers
 ``ous_det_llr``     two LLRs a cycle with hard decisions and saturation flags
-``ous_det_obuf``    one window of LLRs in 16 rows of 8 lanes, read by the
-                    output unit
+``ous_det_obuf``    two windows of LLRs, each in 16 rows of 8 lanes, read
+                    by the output unit oldest first
 =================== ==========================================================
 
 Window queue
@@ -81,7 +81,7 @@ Interlocks
 
 Three rules keep the two windows apart. The forward pass of a window waits
 until its backward pass is far enough on that the first beta it pops is
-written a cycle before, and until the output buffer is empty. The backward
+written a cycle before, and until the output buffer has a free slot. The backward
 pass of the next window waits until the forward pass of the window before
 it has popped its first entry. From then on the new writes move from the
 far end toward the near end one entry a cycle behind the reads, so they
@@ -93,6 +93,15 @@ backward pass in cycle 22 (its own first beat accepted in cycle 0) and its
 forward pass in cycle 87. The forward pass pops its first beta in cycle
 106, one cycle after the backward pass writes it, and the LLRs go into the
 output buffer from cycle 110 to 173.
+
+The output buffer has two slots, used in turn, so a forward pass can
+start while the window before it still waits for the in-order output. The
+slot being written and the slot shown to the output unit (the head) are
+tracked apart. The write slot moves on when the row that completes its
+window (``ceil(L / 8)`` rows) is written, not when the next forward pass
+starts, because the LLR unit still writes the last rows of one window for a
+few cycles after the next forward pass has begun. The LLR shift comes from
+the write slot for the same reason.
 
 Checks
 ------

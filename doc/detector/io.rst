@@ -164,6 +164,9 @@ Two hazards come from the registered pops:
 - The order FIFO shows its old head in the cycle our pop reaches it, so no
   entry is fetched in that cycle. The two-entry queue hides this, because a
   window entry takes many cycles and the next entries are already held.
+  Sectors of one beat (empty, or 8 bauds or fewer) are the exception,
+  because each of their entries takes one beat. A run of them is taken one
+  entry every other cycle, so it leaves the output at half rate.
 - An engine sees a release one cycle after we decide it and shows its next
   window from the cycle after that, so we do not read an engine in the
   cycle its release is on ``out_ob_release``. At one beat a cycle the next

@@ -172,7 +172,8 @@ win_open, ...       in       this engine's open, close and cancel strobes
 eng_take            out 1    a half is free and no window is open
 ctl_set_data,       in       active sets
 ctl_set_ready
-eng_ob_valid        out 1    the output buffer holds a window (head)
+eng_ob_valid        out 1    the output buffer holds a window; the
+                             oldest of the two it can hold is the head
 eng_ob_rows         out 5    rows of the head window written, 0 to 16; a
                              last partial row counts when written
 eng_ob_data         out 72   row at the read pointer: LLR of lane i in
@@ -185,7 +186,7 @@ eng_ob_last         out 1    the head window is its sector's last
 eng_ob_sat          out 8    saturated LLRs of the head window, final when
                              every row is written
 out_ob_pop          in  1    row consumed, read pointer advances
-out_ob_release      in  1    head window finished, buffer freed
+out_ob_release      in  1    head window finished, its slot freed
 =================== === ==== ================================================
 
 Output buffer rows: row ``r`` holds bauds ``s + 8r`` to ``s + 8r + 7``.
@@ -197,10 +198,14 @@ one engine's share. ``eng_ob_len``, ``eng_ob_tail``, ``eng_ob_last`` and
 ``eng_ob_sat`` are read only while ``eng_ob_valid`` is high.
 
 ``eng_take`` falls in the cycle the engine sees ``in_win_open``, so opens in
-two successive cycles never land on one engine. A window enters the output
-buffer when its forward pass starts, which raises ``eng_ob_valid``.
-``out_ob_release`` clears the row count, the saturation count and the read
-pointer, and a pop in the same cycle has no effect.
+two successive cycles never land on one engine. The output buffer holds two
+windows. A window enters it when its forward pass starts, which raises
+``eng_ob_valid`` if the buffer was empty, and the forward pass starts only
+while the buffer holds at most one window. ``eng_ob_*`` always show the head
+window. ``out_ob_release`` frees the head's slot and clears the read pointer,
+and a pop in the same cycle has no effect. The window behind the head, if
+any, becomes the head in the next cycle with the rows it has written so
+far, so ``eng_ob_rows`` can then step by more than one.
 
 Output unit
 -----------
