@@ -6,6 +6,10 @@ class ous_det_tests;
   int checks;
   bit known;
 
+  // Shortest sector for which back-to-back sectors must never stall the
+  // input: two windows (requirements)
+  localparam int NoStallBauds = OUS_DET_WIN + 1;
+
   function new(ous_det_env env);
     this.env = env;
     checks   = 0;
@@ -95,6 +99,7 @@ class ous_det_tests;
       "dd1_odd_sector": dd1_odd_sector();
       "dd2_full_rate": dd2_full_rate();
       "dd3_short_switch": dd3_short_switch();
+      "rate_sweep": rate_sweep();
       "dd4_commit_midstream": dd4_commit_midstream();
       "dd5_reset_cut": dd5_reset_cut();
       "dd6_first_bauds": dd6_first_bauds();
@@ -397,7 +402,7 @@ class ous_det_tests;
   // One beat a cycle with the output ready: no stall for sectors of two
   // windows or more
   task full_rate(int count, int min_bauds, int max_bauds, bit [OUS_DET_TDEST_W-1:0] dests[$],
-                 string what);
+                 string what, bit check = 1'b1);
     longint stalls;
     longint beats;
     longint first;
@@ -421,7 +426,7 @@ class ous_det_tests;
     env.drain();
     $display("MEASURE %s: %0d beats in %0d cycles, %0d stall cycles", what, beats,
              last - first + 1, stalls);
-    expect_equal(stalls, 0, {what, ": input stall cycles"});
+    if (check) expect_equal(stalls, 0, {what, ": input stall cycles"});
   endtask
 
   task throughput();
@@ -493,6 +498,41 @@ class ous_det_tests;
   task dd2_full_rate();
     setup_profiles(1);
     full_rate(8, 4096, 4096, '{0}, "dd2 full rate, 4,096-baud sectors");
+  endtask
+
+  // Back-to-back sectors of one length, one profile and two in turn: no
+  // stall from the no-stall bound up, the shorter ones only measured
+  task rate_sweep();
+    int lengths[$] = '{
+        129,
+        136,
+        144,
+        160,
+        161,
+        176,
+        192,
+        200,
+        224,
+        225,
+        256,
+        257,
+        288,
+        320,
+        384,
+        385,
+        448,
+        512,
+        640,
+        1024
+    };
+    setup_profiles(2);
+    foreach (lengths[n]) begin
+      bit check = lengths[n] >= NoStallBauds;
+      full_rate(30, lengths[n], lengths[n], '{0}, $sformatf(
+                "sweep %0d bauds on one profile", lengths[n]), check);
+      full_rate(30, lengths[n], lengths[n], '{0, 1}, $sformatf(
+                "sweep %0d bauds on two profiles in turn", lengths[n]), check);
+    end
   endtask
 
   task dd3_short_switch();
