@@ -71,6 +71,15 @@ baud 120. The ``ous_1r`` figures were measured before the harness took
 the hand-off at the first baud that the new timing serves, which moves
 the baud where a sector with ``m`` other than 0 is read by one.
 
+The soft detector misses its throughput and latency requirements under
+back-to-back input. Sectors of two windows or more stall the input at most
+lengths below 4,096 bauds, and 40 sectors of random length reach a latency
+of 217 cycles against the 200 required. The runs ``throughput``,
+``latency``, ``dd3_short_switch`` and ``rate_sweep`` of ``make test-det``
+fail for this and run in ``make test-det-known``, outside CI. The
+detector's datapath specification (Latency and throughput) gives the
+figures and the known cause.
+
 Checks not run
 --------------
 
@@ -218,20 +227,6 @@ Weaknesses
 Soft detector
 -------------
 
-- Under back-to-back sectors the detector falls behind its input. With
-  the output always ready, eight 4,096-baud sectors stall the input for 81
-  cycles in 4,104 beats (``dd2_full_rate``), back-to-back 136-baud sectors
-  run at 59 % of one beat a cycle (``dd3_short_switch``), mixed sectors of
-  129 to 4,384 bauds stall (``throughput``), and the latency grows to 329
-  cycles against the 200 allowed (``latency``). A sector after an idle
-  input comes out 162 cycles after its TLAST beat at most. The output unit
-  leaves a bubble at some window and sector ends, which the input never
-  gives back at the same rate, and each engine's single output buffer
-  holds its next forward pass behind the in-order output. The four runs
-  are in ``make test-det-known`` and ``make test-det-full``, outside CI.
-- ``make test-det-verilator`` stops at the first profile copy on the
-  control checker's ``a_data_from_copy``, which Verilator evaluates wrongly
-  on a slice inside a generate block. The simulator passes the same runs.
 - ``make targets-det`` and ``make targets-det-full`` (bit-exact RTL
   against the Python bit-true model through the replay run, and the bit
   error rates) have not been run on the RTL.
