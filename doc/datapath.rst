@@ -40,6 +40,11 @@ read-gate pulse is ignored, and no end beat follows when the gate falls.
 Otherwise a sector is the run of active beats from its start beat up to the
 beat before its end beat. The end beat carries no samples.
 
+Beside the flags every beat carries the sector's zone, 4 bits, which
+becomes TDEST at the stream. It is the ``zone_sel`` of the rise cycle on the
+start beat and on every later beat of that sector up to its end beat, and 0
+on beats with no flag set.
+
 Every unit captures the staging fields it uses (zone and global) when a
 start beat without zone_err reaches it, and keeps them until its next
 start. The front end captures on the cycle after the rise, so the fields
@@ -845,7 +850,8 @@ beats. A beat is due when it holds 8 samples; the residue is at most 7. On
 the end beat of a sector the residue is closed as the TLAST beat, with
 TKEEP set for lanes 0 to ``r - 1`` (``r`` of 0 gives an empty close with TKEEP
 0). TUSER[8] of a TLAST beat is the bad flag of its sector, and 0 on other
-beats.
+beats. TDEST of every beat is the zone carried by the beats it was packed
+from, and a close takes the zone of its end beat.
 
 A due beat is written into the 64-beat FIFO at the end of cycle ``b + 36``
 unless one of these holds, checked in order:
@@ -867,8 +873,9 @@ A close that meets either case becomes a pending close: an empty TLAST beat
 with the bad flag. A close that meets a full FIFO under rule 2 also sets
 OVERFLOW. Samples are taken only on active beats, and the baud count of a
 sector (SECTOR_INFO) counts every sample that entered the packer, dropped
-ones included, modulo 2^16. Pending closes are counted (8 bits) and written
-one a cycle, in order, whenever the FIFO has room at the start of a cycle
+ones included, modulo 2^16. Pending closes are counted (8 bits), their
+zones are kept in a queue of 255 entries beside the count, and they are
+written one a cycle, in order, whenever the FIFO has room at the start of a cycle
 and no other beat is written, so a close deferred in cycle t is written in
 t+1 at the earliest. A close that would take the count past 255 is lost and sets
 CLOSE_LOST, unless a pending close is written in the same cycle.

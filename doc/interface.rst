@@ -38,6 +38,7 @@ axis_tdata       out   64     lane i sample in bits [8i+7:8i]
 axis_tuser       out   9      bit i: tentative bit of lane i; bit 8: bad
 axis_tkeep       out   8      lanes holding samples
 axis_tlast       out   1      last beat of a sector
+axis_tdest       out   4      zone of the sector
 irq              out   1      interrupt, level, active high
 ================ ===== ====== ===============================================
 
@@ -90,6 +91,17 @@ r is the number of samples left (0 to 7). A sector whose sample count is a
 multiple of 8 is therefore closed by a beat with TKEEP 0. Lanes outside TKEEP carry 0 in TDATA and TUSER.
 TUSER[8] is the bad flag, meaningful on the TLAST beat and 0 elsewhere.
 
+TDEST is the ``zone_sel`` sampled in the rise cycle of the sector, and
+every beat of the sector carries it, the TLAST beat included. For a good
+sector this is the zone whose fields the sector ran on. A zone-error
+sector carries the zone that was selected at its rise, although no field
+of that zone was used. A later change of ``zone_sel`` while the gate is
+high does not reach TDEST. A detector that follows the block can
+therefore pick its per-zone settings from TDEST alone. For example, a
+sector started with ``zone_sel`` at 5, during which ``zone_sel`` moves to
+2, delivers every beat with TDEST 5, and the next rise, if the zone is
+staged by then, starts a sector with TDEST 2.
+
 The output FIFO holds 64 beats. When a beat is due and the FIFO is full the
 beat is dropped, OVERFLOW is set, and the rest of the sector is dropped and
 marked bad. A beat that is due while an earlier close is still pending is
@@ -110,7 +122,7 @@ synchronizer, so the logic leaves reset on the second rising edge after
   a register, so it also stays low in the first cycle after that edge. An
   access started in the first cycle after ``rst_n`` rises waits and then
   completes normally;
-- ``axis_tvalid`` is low, ``axis_tlast`` and ``irq`` are low;
+- ``axis_tvalid`` is low, and ``axis_tlast``, ``axis_tdest`` and ``irq`` are low;
 - the read gate is ignored.
 
 Reset clears every register below to its reset value, empties the FIFO,
