@@ -476,8 +476,9 @@ def read_dump(path):
                     sector["adc"][int(fields[1])] = _adc_lanes(fields[2])
                 elif tag == "adc1" and len(fields) == 3:
                     sector["adc1"][int(fields[1])] = _adc_lanes(fields[2])
-                elif tag == "out" and len(fields) == 5:
-                    sector["out"].append((int(fields[1], 16), int(fields[2], 16), int(fields[3], 16), int(fields[4])))
+                elif tag == "out" and len(fields) == 6:
+                    sector["out"].append((int(fields[1], 16), int(fields[2], 16), int(fields[3], 16), int(fields[4]),
+                                          int(fields[5], 16)))
                 elif tag == "inst" and len(fields) == 9:
                     sector["inst"].append([int(v) for v in fields[1:8]] + [int(fields[8], 16)])
                 elif tag == "reg" and len(fields) == 3:

@@ -33,7 +33,13 @@ def stream_of(sector):
     lasts = 0
     bad = None
     framing = []
-    for index, (data, user, keep, last) in enumerate(sector["out"]):
+    zone = sector["param"].get("zone_sel")
+    if zone is None:
+        framing.append("no zone_sel in the dump")
+    for index, (data, user, keep, last, dest) in enumerate(sector["out"]):
+        if dest != zone and zone is not None:
+            framing.append("TDEST %d on beat %d of a sector started in zone %d" % (dest, index, zone))
+            zone = None
         if last:
             lasts += 1
             bad = (user >> 8) & 1

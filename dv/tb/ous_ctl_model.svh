@@ -60,6 +60,7 @@ class ous_ctl_model;
 
   // Sequencer
   bit [3:0] staged_zone;
+  bit [3:0] sector_zone;
   bit staged_valid;
   bit stale_flag;
   bit copying;
@@ -166,6 +167,7 @@ class ous_ctl_model;
     acq_phase = '0;
     acq_mag = '0;
     staged_zone = '0;
+    sector_zone = '0;
     staged_valid = 1'b0;
     stale_flag = 1'b1;
     copying = 1'b0;
@@ -603,6 +605,7 @@ class ous_ctl_model;
     rise = gate && !gate_prev;
     if (rise) begin
       rises++;
+      sector_zone = zone_sel;
       sf[OUS_SF_START] = 1'b1;
       if (stale_now(zone_sel) || copying || !staged_valid) begin
         sf[OUS_SF_END]  = 1'b1;
@@ -612,6 +615,9 @@ class ous_ctl_model;
       end else sf[OUS_SF_ACTIVE] = 1'b1;
     end else if (gate && open) sf[OUS_SF_ACTIVE] = 1'b1;
     else if (!gate && open) sf[OUS_SF_END] = 1'b1;
+
+    // Zone of the sector, on every beat that carries a flag
+    if (sf != '0) sf[OUS_SF_ZONE_LSB+:OUS_ZONE_W] = sector_zone;
 
     // Staging copy
     start_copy = !copying && !gate && stale_now(zone_sel) && lock_count == 0 && !access_phase;

@@ -18,6 +18,7 @@ class ous_pck_model;
   // FIFO and pending closes; reads follow the handshakes seen at the port
   ous_beat_t fifo[$];
   int pending;
+  bit [3:0] pending_zone[$];
 
   // Bus of the previous cycle, decided in this one
   ous_bus_t bus_q;
@@ -54,6 +55,7 @@ class ous_pck_model;
     res_bit.delete();
     fifo.delete();
     pending = 0;
+    pending_zone.delete();
     sector_open = 1'b0;
     dropping = 1'b0;
     dropped = 1'b0;
@@ -74,12 +76,13 @@ class ous_pck_model;
     return fifo.size();
   endfunction
 
-  function ous_beat_t make_beat(int count, bit last, bit bad);
+  function ous_beat_t make_beat(int count, bit last, bit bad, bit [3:0] zone);
     ous_beat_t b;
     b.tdata  = '0;
     b.tuser  = '0;
     b.tkeep  = '0;
     b.tlast  = last;
+    b.tdest  = zone;
     b.sector = sector;
     for (int i = 0; i < count; i++) begin
       b.tdata[8*i+:8] = res_sample.pop_front();
@@ -90,12 +93,13 @@ class ous_pck_model;
     return b;
   endfunction
 
-  function ous_beat_t empty_close(int sector_number);
+  function ous_beat_t empty_close(int sector_number, bit [3:0] zone);
     ous_beat_t b;
     b.tdata  = '0;
     b.tuser  = 9'h100;
     b.tkeep  = '0;
     b.tlast  = 1'b1;
+    b.tdest  = zone;
     b.sector = sector_number;
     return b;
   endfunction
@@ -115,6 +119,7 @@ class ous_pck_model;
     bit bad;
     ous_beat_t b;
     ous_bus_t in;
+    bit [3:0] zone;
 
     clear_events();
     full = (level_start >= OUS_FIFO_DEPTH);
@@ -125,6 +130,7 @@ class ous_pck_model;
 
     if (bus_q_valid) begin
       in = bus_q;
+      zone = in.sf[OUS_SF_ZONE_LSB+:OUS_ZONE_W];
 
       // Sector start
       if (in.sf[OUS_SF_START]) begin
@@ -147,7 +153,7 @@ class ous_pck_model;
         end
         bauds += in.cnt;
         if (res_sample.size() >= OUS_LANES) begin
-          b = make_beat(OUS_LANES, 1'b0, 1'b0);
+          b = make_beat(OUS_LANES, 1'b0, 1'b0, zone);
           if (pend_start == 0 && held_by_pending) due_after_pending++;
           if (pend_start > 0 || dropping) begin
             dropped  = 1'b1;
@@ -180,7 +186,7 @@ class ous_pck_model;
           res_sample.delete();
           res_bit.delete();
         end else begin
-          b = make_beat(res_sample.size(), 1'b1, bad);
+          b = make_beat(res_sample.size(), 1'b1, bad, zone);
           push(b);
           wrote = 1'b1;
         end
@@ -199,7 +205,7 @@ class ous_pck_model;
 
     // Oldest pending close, when nothing else is written
     if (pend_start > 0 && room && !wrote) begin
-      push(empty_close(0));
+      push(empty_close(0, pending_zone.pop_front()));
       pending--;
     end
     if (added > 0) begin
@@ -207,7 +213,10 @@ class ous_pck_model;
       if (pending + added > PEND_MAX) begin
         ev_close_lost = 1'b1;
         close_lost++;
-      end else pending += added;
+      end else begin
+        pending += added;
+        pending_zone.push_back(zone);
+      end
     end
     if (fifo.size() > max_level) max_level = fifo.size();
 

@@ -22,6 +22,7 @@ typedef struct {
   logic [8:0]  tuser;
   logic [7:0]  tkeep;
   logic        tlast;
+  logic [3:0]  tdest;
 } ous_cycle_t;
 
 // One stream beat as the packer writes it into the FIFO
@@ -30,6 +31,7 @@ typedef struct {
   bit [8:0]  tuser;
   bit [7:0]  tkeep;
   bit        tlast;
+  bit [3:0]  tdest;
   int        sector;
 } ous_beat_t;
 
@@ -38,7 +40,7 @@ typedef struct {
   bit [2:0]            cnt;
   bit [7:0] sample[7];
   bit                  bits[7];
-  bit [3:0]            sf;
+  bit [OUS_SF_W-1:0]   sf;
   bit                  sync_found;
   bit                  sync_miss;
   bit                  acq_fail;

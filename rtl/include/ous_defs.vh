@@ -100,12 +100,15 @@ localparam integer OUS_TED_SHIFT = 6;
 localparam integer OUS_SHIFT_W = 5;
 localparam integer OUS_GEARS = 3;
 
-// Sector flags carried with every beat
-localparam integer OUS_SF_W = 4;
+// Sector flags and the sector's zone, carried with every beat
+localparam integer OUS_ZONE_W = 4;
+localparam integer OUS_SF_FLAGS_W = 4;
+localparam integer OUS_SF_W = OUS_SF_FLAGS_W + OUS_ZONE_W;
 localparam integer OUS_SF_START = 0;
 localparam integer OUS_SF_END = 1;
 localparam integer OUS_SF_ACTIVE = 2;
 localparam integer OUS_SF_ZERR = 3;
+localparam integer OUS_SF_ZONE_LSB = OUS_SF_FLAGS_W;
 
 // Stream and FIFO
 localparam integer OUS_FIFO_DEPTH = 64;

@@ -10,7 +10,7 @@ class ous_beat;
 
   // Input
   bit [47:0] adc;
-  bit [3:0] sf;
+  bit [OUS_SF_W-1:0] sf;
 
   // Front end
   int fe_v[OUS_LANES];

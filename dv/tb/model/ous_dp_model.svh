@@ -43,7 +43,7 @@ class ous_dp_model;
   int unsigned out_cnt;
   bit [7:0] out_sample[OUS_SLOTS];
   bit out_bit[OUS_SLOTS];
-  bit [3:0] out_sf;
+  bit [OUS_SF_W-1:0] out_sf;
   bit out_sync_found;
   bit out_sync_miss;
   bit out_acq_fail;
@@ -201,7 +201,7 @@ class ous_dp_model;
     nco_wrap = 0;
   endfunction
 
-  function void cycle(bit [47:0] adc, bit [3:0] sf, bit [31:0] stage[32], bit [31:0] sync_pattern,
+  function void cycle(bit [47:0] adc, bit [OUS_SF_W-1:0] sf, bit [31:0] stage[32], bit [31:0] sync_pattern,
                       bit [31:0] sync_ctrl, bit [31:0] sync_window, bit [31:0] ta_ctrl,
                       bit [31:0] dropout_ctrl, bit [47:0] adc_second = '0);
     ous_beat beat;
