@@ -21,6 +21,7 @@ module ous_1r (
     output wire [ 8:0] axis_tuser,
     output wire [ 7:0] axis_tkeep,
     output wire        axis_tlast,
+    output wire [ 3:0] axis_tdest,
     output wire        irq
 );
 
@@ -48,6 +49,7 @@ module ous_1r (
       .axis_tuser (axis_tuser),
       .axis_tkeep (axis_tkeep),
       .axis_tlast (axis_tlast),
+      .axis_tdest (axis_tdest),
       .irq        (irq)
   );
 

@@ -22,6 +22,7 @@ module ous_2r (
     output wire [ 8:0] axis_tuser,
     output wire [ 7:0] axis_tkeep,
     output wire        axis_tlast,
+    output wire [ 3:0] axis_tdest,
     output wire        irq
 );
 
@@ -49,6 +50,7 @@ module ous_2r (
       .axis_tuser (axis_tuser),
       .axis_tkeep (axis_tkeep),
       .axis_tlast (axis_tlast),
+      .axis_tdest (axis_tdest),
       .irq        (irq)
   );
 

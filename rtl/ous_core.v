@@ -31,6 +31,7 @@ module ous_core #(
     output wire [           8:0] axis_tuser,
     output wire [           7:0] axis_tkeep,
     output wire                  axis_tlast,
+    output wire [           3:0] axis_tdest,
     output wire                  irq
 );
 
@@ -295,8 +296,9 @@ module ous_core #(
   wire lad_hold = lad_out[LAD_W-1];
 
   ous_lad #(
-      .WIDTH(LAD_W),
-      .DEPTH(OUS_LAD_DEPTH)
+      .WIDTH (LAD_W),
+      .DEPTH (OUS_LAD_DEPTH),
+      .CTRL_W(OUS_SF_W + 1)
   ) u_lad (
       .clk    (clk),
       .rst_n  (core_rst_n),
@@ -531,6 +533,7 @@ module ous_core #(
       .axis_tuser       (axis_tuser),
       .axis_tkeep       (axis_tkeep),
       .axis_tlast       (axis_tlast),
+      .axis_tdest       (axis_tdest),
       .pck_tlast_written(pck_tlast_written),
       .pck_overflow     (pck_overflow),
       .pck_close_lost   (pck_close_lost),

@@ -19,7 +19,7 @@ module ous_ctl #(
     output wire                   apb_pready,
     output wire [           31:0] apb_prdata,
     output wire                   apb_pslverr,
-    output wire [            3:0] ctl_sf,
+    output wire [            7:0] ctl_sf,
     output wire [         1023:0] ctl_zone_stage,
     output wire [           31:0] ctl_sync_pattern,
     output wire [           31:0] ctl_sync_ctrl,

@@ -15,7 +15,7 @@ module ous_ctl_seq (
     input  wire [   3:0] ctl_commit_zone,
     input  wire [  15:0] ctl_inval_mask,
     input  wire [  31:0] ctl_ram_rdata,
-    output reg  [   3:0] ctl_sf,
+    output reg  [   7:0] ctl_sf,
     output reg  [1023:0] ctl_zone_stage,
     output reg           ctl_copy_run,
     output wire          ctl_copy_run_next,
@@ -47,6 +47,7 @@ module ous_ctl_seq (
   reg  [ LOCK_W-1:0] ctl_lock_cnt;
   reg  [ COPY_W-1:0] ctl_copy_cnt;
   reg  [ZONE_AW-1:0] ctl_stage_zone;
+  reg  [ZONE_AW-1:0] ctl_sector_zone;
   reg                ctl_stage_valid;
   reg                ctl_stale;
 
@@ -68,19 +69,26 @@ module ous_ctl_seq (
 
   assign ctl_zerr_rise = ctl_rise && ctl_zone_bad;
 
-  // Sector flags
+  // Sector flags and zone. The zone is the zone_sel of the rise, also for
+  // a zone-error sector, and 0 on beats without a flag.
+  wire [ZONE_AW-1:0] ctl_zone_now = ctl_rise ? zone_sel : ctl_sector_zone;
+  wire               ctl_flagged = ctl_rise || ctl_open_next || ctl_end;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctl_gate_q <= 1'b0;
-      ctl_open   <= 1'b0;
-      ctl_sf     <= {OUS_SF_W{1'b0}};
+      ctl_gate_q      <= 1'b0;
+      ctl_open        <= 1'b0;
+      ctl_sector_zone <= {ZONE_AW{1'b0}};
+      ctl_sf          <= {OUS_SF_W{1'b0}};
     end else begin
-      ctl_gate_q            <= rd_gate;
-      ctl_open              <= ctl_open_next;
-      ctl_sf[OUS_SF_START]  <= ctl_rise;
-      ctl_sf[OUS_SF_END]    <= ctl_end;
-      ctl_sf[OUS_SF_ACTIVE] <= ctl_open_next;
-      ctl_sf[OUS_SF_ZERR]   <= ctl_zerr_rise;
+      ctl_gate_q                          <= rd_gate;
+      ctl_open                            <= ctl_open_next;
+      ctl_sector_zone                     <= ctl_zone_now;
+      ctl_sf[OUS_SF_START]                <= ctl_rise;
+      ctl_sf[OUS_SF_END]                  <= ctl_end;
+      ctl_sf[OUS_SF_ACTIVE]               <= ctl_open_next;
+      ctl_sf[OUS_SF_ZERR]                 <= ctl_zerr_rise;
+      ctl_sf[OUS_SF_ZONE_LSB+:OUS_ZONE_W] <= ctl_flagged ? ctl_zone_now : {OUS_ZONE_W{1'b0}};
     end
   end
 

@@ -2,7 +2,7 @@
 module ous_lad #(
     parameter integer WIDTH  = 85,
     parameter integer DEPTH  = 20,
-    parameter integer CTRL_W = 5
+    parameter integer CTRL_W = 9
 ) (
     clk,
     rst_n,

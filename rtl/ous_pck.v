@@ -4,7 +4,8 @@
 // drops it, or turns the close into a pending close, by the rules of the
 // sector's drop state, the pending-close counter and the FIFO count at the
 // start of the cycle. A drop for any reason drops the rest of the sector.
-// Pending closes are written one a cycle as room returns.
+// Pending closes are written one a cycle as room returns, each with the zone
+// its sector had, from a queue beside the pending count.
 module ous_pck (
     clk,
     rst_n,
@@ -21,6 +22,7 @@ module ous_pck (
     axis_tuser,
     axis_tkeep,
     axis_tlast,
+    axis_tdest,
     pck_tlast_written,
     pck_overflow,
     pck_close_lost,
@@ -45,7 +47,8 @@ module ous_pck (
   localparam integer BEAT_W = LANES * SAMPLE_W;
   localparam integer MERGE_LANES = LANES + SLOTS;
   localparam integer MERGE_W = MERGE_LANES * SAMPLE_W;
-  localparam integer SIDE_W = 2 * LANES + 2;
+  localparam integer SIDE_W = 2 * LANES + OUS_ZONE_W + 2;
+  localparam integer PEND_DEPTH = 1 << PEND_W;
   localparam integer INFO_W = OUS_SI_OVERFLOW + 1;
   localparam integer BAUD_W = OUS_SI_BAD - OUS_SI_BAUDS_LSB;
   localparam [CNT_W:0] LANES_CNT = LANES[CNT_W:0];
@@ -53,6 +56,7 @@ module ous_pck (
   localparam [PEND_W-1:0] PEND_MAX = {PEND_W{1'b1}};
   localparam integer UNIT = 1;
   localparam [PEND_W-1:0] PEND_ONE = UNIT[PEND_W-1:0];
+  localparam integer ZONE_LSB = 2 * LANES;
 
   input wire clk;
   input wire rst_n;
@@ -69,6 +73,7 @@ module ous_pck (
   output wire [LANES:0] axis_tuser;
   output wire [LANES-1:0] axis_tkeep;
   output wire axis_tlast;
+  output wire [OUS_ZONE_W-1:0] axis_tdest;
   output reg pck_tlast_written;
   output reg pck_overflow;
   output reg pck_close_lost;
@@ -93,6 +98,7 @@ module ous_pck (
   reg                    pck_miss_s1;
   reg                    pck_acq_fail_s1;
   reg                    pck_zone_err_s1;
+  reg  [ OUS_ZONE_W-1:0] pck_zone_s1;
 
   // Stage 2 state
   reg                    pck_dropping_q;
@@ -204,6 +210,7 @@ module ous_pck (
       pck_miss_s1     <= 1'b0;
       pck_acq_fail_s1 <= 1'b0;
       pck_zone_err_s1 <= 1'b0;
+      pck_zone_s1     <= {OUS_ZONE_W{1'b0}};
     end else begin
       pck_due_s1      <= pck_due && !pck_end;
       pck_close_s1    <= pck_end;
@@ -214,6 +221,7 @@ module ous_pck (
       pck_miss_s1     <= sm_sync_miss;
       pck_acq_fail_s1 <= sec_acq_fail;
       pck_zone_err_s1 <= sm_sf[OUS_SF_ZERR];
+      pck_zone_s1     <= sm_sf[OUS_SF_ZONE_LSB+:OUS_ZONE_W];
     end
   end
 
@@ -263,13 +271,61 @@ module ous_pck (
     end
   end
 
+  // Zones of the pending closes. The queue head is read a cycle ahead, as
+  // in the FIFO, and a zone written to the address being read is caught by
+  // a bypass register.
+  reg [PEND_W-1:0] pck_zq_wr_ptr_q;
+  reg [PEND_W-1:0] pck_zq_rd_ptr_q;
+  reg pck_zq_bypass_q;
+  reg [OUS_ZONE_W-1:0] pck_zq_bypass_zone_q;
+  wire [OUS_ZONE_W-1:0] pck_zq_ram_zone;
+  wire [PEND_W-1:0] pck_zq_rd_addr = pck_pend_write ? pck_zq_rd_ptr_q + PEND_ONE : pck_zq_rd_ptr_q;
+  wire pck_zq_bypass_hit = pck_pend_add && (pck_zq_wr_ptr_q == pck_zq_rd_addr);
+  wire [OUS_ZONE_W-1:0] pck_pend_zone = pck_zq_bypass_q ? pck_zq_bypass_zone_q : pck_zq_ram_zone;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pck_zq_wr_ptr_q <= {PEND_W{1'b0}};
+      pck_zq_rd_ptr_q <= {PEND_W{1'b0}};
+      pck_zq_bypass_q <= 1'b0;
+    end else begin
+      pck_zq_bypass_q <= pck_zq_bypass_hit;
+      if (pck_pend_add) begin
+        pck_zq_wr_ptr_q <= pck_zq_wr_ptr_q + PEND_ONE;
+      end
+      if (pck_pend_write) begin
+        pck_zq_rd_ptr_q <= pck_zq_rd_ptr_q + PEND_ONE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pck_zq_bypass_hit) begin
+      pck_zq_bypass_zone_q <= pck_zone_s1;
+    end
+  end
+
+  ous_ram_1r1w #(
+      .WIDTH (OUS_ZONE_W),
+      .DEPTH (PEND_DEPTH),
+      .ADDR_W(PEND_W)
+  ) u_zone_ram (
+      .clk    (clk),
+      .wr_en  (pck_pend_add),
+      .wr_addr(pck_zq_wr_ptr_q),
+      .wr_data(pck_zone_s1),
+      .rd_en  (1'b1),
+      .rd_addr(pck_zq_rd_addr),
+      .rd_data(pck_zq_ram_zone)
+  );
+
   // FIFO write: a pending close, a due beat or a close. The side field
-  // holds TLAST, the bad flag, TKEEP and the tentative bits.
+  // holds TLAST, the bad flag, the zone, TKEEP and the tentative bits.
   assign pck_fifo_wr = pck_pend_write || pck_due_write || pck_close_write;
   assign pck_fifo_data = pck_pend_write ? {BEAT_W{1'b0}} : pck_data_s1;
   assign pck_fifo_side = pck_pend_write ?
-      {1'b1, 1'b1, {LANES{1'b0}}, {LANES{1'b0}}} :
-      {pck_close_s1, pck_close_s1 && pck_close_bad, pck_keep_s1, pck_bit_s1};
+      {1'b1, 1'b1, pck_pend_zone, {LANES{1'b0}}, {LANES{1'b0}}} :
+      {pck_close_s1, pck_close_s1 && pck_close_bad, pck_zone_s1, pck_keep_s1, pck_bit_s1};
 
   ous_pck_fifo #(
       .DATA_W(BEAT_W),
@@ -289,10 +345,12 @@ module ous_pck (
   );
 
   // The side bits come from RAM rows that reset does not clear, so they are
-  // gated with TVALID to keep TLAST, TKEEP and TUSER low in and out of reset.
+  // gated with TVALID to keep TLAST, TKEEP, TUSER and TDEST low in and out
+  // of reset.
   assign axis_tlast = axis_tvalid & pck_out_side[SIDE_W-1];
   assign axis_tuser = {LANES + 1{axis_tvalid}} & {pck_out_side[SIDE_W-2], pck_out_side[LANES-1:0]};
   assign axis_tkeep = {LANES{axis_tvalid}} & pck_out_side[2*LANES-1:LANES];
+  assign axis_tdest = {OUS_ZONE_W{axis_tvalid}} & pck_out_side[ZONE_LSB+:OUS_ZONE_W];
 
   // Events and close info to the register file
   always @(posedge clk or negedge rst_n) begin
