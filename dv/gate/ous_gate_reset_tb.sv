@@ -29,6 +29,7 @@ module ous_gate_reset_tb;
   wire  [ 8:0] axis_tuser;
   wire  [ 7:0] axis_tkeep;
   wire         axis_tlast;
+  wire  [ 3:0] axis_tdest;
   wire         irq;
 
   always #1.5 clk = ~clk;
@@ -55,6 +56,7 @@ module ous_gate_reset_tb;
       .axis_tuser (axis_tuser),
       .axis_tkeep (axis_tkeep),
       .axis_tlast (axis_tlast),
+      .axis_tdest (axis_tdest),
       .irq        (irq)
   );
 
@@ -74,12 +76,15 @@ module ous_gate_reset_tb;
   always @(negedge clk) begin
     if (watching) begin
       samples++;
-      if ($isunknown({axis_tvalid, axis_tlast, axis_tkeep, apb_pready, apb_pslverr, irq}))
+      if ($isunknown(
+              {axis_tvalid, axis_tlast, axis_tkeep, axis_tdest, apb_pready, apb_pslverr, irq}
+          ))
         fail($sformatf(
-             "unknown control output: TVALID %b TLAST %b TKEEP %b PREADY %b PSLVERR %b irq %b",
+             "unknown control output: TVALID %b TLAST %b TKEEP %b TDEST %b PREADY %b PSLVERR %b irq %b",
              axis_tvalid,
              axis_tlast,
              axis_tkeep,
+             axis_tdest,
              apb_pready,
              apb_pslverr,
              irq

@@ -12,6 +12,7 @@ module ous_pck_chk (
     axis_tuser,
     axis_tkeep,
     axis_tlast,
+    axis_tdest,
     pck_start_s1,
     pck_due_s1,
     pck_close_s1,
@@ -45,7 +46,7 @@ module ous_pck_chk (
   localparam integer CNT_W = $clog2(LANES);
   localparam integer SLOTS = LANES - 1;
   localparam integer BEAT_W = LANES * SAMPLE_W;
-  localparam integer SIDE_W = 2 * LANES + 2;
+  localparam integer SIDE_W = 2 * LANES + OUS_ZONE_W + 2;
   localparam [FIFO_AW:0] FULL = 1 << FIFO_AW;
   localparam [PEND_W-1:0] PEND_MAX = {PEND_W{1'b1}};
   localparam [PEND_W-1:0] PEND_BELOW_MAX = PEND_MAX - 1'b1;
@@ -69,6 +70,7 @@ module ous_pck_chk (
   input logic [LANES:0] axis_tuser;
   input logic [LANES-1:0] axis_tkeep;
   input logic axis_tlast;
+  input logic [OUS_ZONE_W-1:0] axis_tdest;
   input logic pck_start_s1;
   input logic pck_due_s1;
   input logic pck_close_s1;
@@ -92,17 +94,22 @@ module ous_pck_chk (
   /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
-    logic [BEAT_W-1:0] data;
-    logic [LANES:0]    user;
-    logic [LANES-1:0]  keep;
-    logic              last;
+    logic [BEAT_W-1:0]     data;
+    logic [LANES:0]        user;
+    logic [LANES-1:0]      keep;
+    logic                  last;
+    logic [OUS_ZONE_W-1:0] dest;
   } beat_t;
 
-  // Samples that entered and are not yet packed, and the beats the FIFO
-  // must deliver, built from those samples
-  logic [SAMPLE_W:0] in_q[$];
+  // Samples that entered and are not yet packed, each with its zone, and
+  // the beats the FIFO must deliver, built from those samples. Closes keep
+  // the zone of their end beat until they are written.
+  logic [OUS_ZONE_W+SAMPLE_W:0] in_q[$];
   beat_t out_q[$];
   logic [BAUD_W-1:0] size_q[$];
+  logic [OUS_ZONE_W-1:0] close_zone_q[$];
+  logic [OUS_ZONE_W-1:0] pend_zone_q[$];
+  logic zone_bad;
 
   logic [31:0] closes_in;
   logic [31:0] tlast_written;
@@ -133,6 +140,7 @@ module ous_pck_chk (
     beat_t b;
     b = '0;
     b.last = last;
+    if (lanes_taken > 0) b.dest = in_q[0][SAMPLE_W+1+:OUS_ZONE_W];
     for (int k = 0; k < lanes_taken; k++) begin
       b.data[k*SAMPLE_W+:SAMPLE_W] = in_q[k][SAMPLE_W-1:0];
       b.user[k] = in_q[k][SAMPLE_W];
@@ -141,15 +149,28 @@ module ous_pck_chk (
     return b;
   endfunction
 
+  // Every sample of a beat comes from the sector of its first one
+  function automatic logic zone_mixed(int lanes_taken, logic [OUS_ZONE_W-1:0] zone);
+    for (int k = 0; k < lanes_taken; k++) begin
+      if (in_q[k][SAMPLE_W+1+:OUS_ZONE_W] != zone) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Scoreboard, in the order of one edge: deliver, decide, then take in
   always @(posedge clk or negedge rst_n) begin
     beat_t expected;
     beat_t got;
     int r;
+    logic [OUS_ZONE_W-1:0] close_zone;
+    logic pend_push;
     if (!rst_n) begin
       in_q.delete();
       out_q.delete();
       size_q.delete();
+      close_zone_q.delete();
+      pend_zone_q.delete();
+      zone_bad <= 1'b0;
       tlast_out <= '0;
       idle_run <= '0;
       sector_size <= '0;
@@ -166,6 +187,9 @@ module ous_pck_chk (
       out_bad <= 1'b0;
       bad_flag_missing <= 1'b0;
       bauds_bad <= 1'b0;
+      zone_bad <= 1'b0;
+      pend_push  = 1'b0;
+      close_zone = '0;
 
       // Close info against the sample count of its sector
       if (pck_close_valid) begin
@@ -186,7 +210,13 @@ module ous_pck_chk (
 
       // Delivery in write order
       if (axis_tvalid && axis_tready) begin
-        got = '{data: axis_tdata, user: axis_tuser, keep: axis_tkeep, last: axis_tlast};
+        got = '{
+            data: axis_tdata,
+            user: axis_tuser,
+            keep: axis_tkeep,
+            last: axis_tlast,
+            dest: axis_tdest
+        };
         if (out_q.size() == 0) begin
           out_bad <= 1'b1;
         end else begin
@@ -201,16 +231,22 @@ module ous_pck_chk (
           pack_bad <= 1'b1;
         end else begin
           expected = take_beat(LANES, 1'b0);
+          if (zone_mixed(LANES, expected.dest)) zone_bad <= 1'b1;
           for (int k = 0; k < LANES; k++) void'(in_q.pop_front());
           if (pck_due_write) out_q.push_back(expected);
         end
       end
       if (pck_close_s1) begin
         r = $countones(pck_keep_s1);
+        if (close_zone_q.size() == 0) zone_bad <= 1'b1;
+        else close_zone = close_zone_q.pop_front();
+        pend_push = pck_pend_add;
         if (in_q.size() != r) begin
           pack_bad <= 1'b1;
         end else begin
           expected = take_beat(r, 1'b1);
+          if (zone_mixed(r, close_zone)) zone_bad <= 1'b1;
+          expected.dest = close_zone;
           in_q.delete();
           if (pck_close_write) begin
             expected.user[LANES] = pck_fifo_side[SIDE_W-2];
@@ -225,8 +261,11 @@ module ous_pck_chk (
         expected = '0;
         expected.last = 1'b1;
         expected.user[LANES] = 1'b1;
+        if (pend_zone_q.size() == 0) zone_bad <= 1'b1;
+        else expected.dest = pend_zone_q.pop_front();
         out_q.push_back(expected);
       end
+      if (pend_push) pend_zone_q.push_back(close_zone);
 
       // Drop state of the sector at the write decision
       if (pck_due_drop || pck_close_defer) sector_dropped <= 1'b1;
@@ -236,12 +275,17 @@ module ous_pck_chk (
       if (sm_sf[OUS_SF_ACTIVE]) begin
         for (int j = 0; j < SLOTS; j++) begin
           if (j < sm_slot_cnt)
-            in_q.push_back({sm_slot_bit[j], sm_slot_sample[j*SAMPLE_W+:SAMPLE_W]});
+            in_q.push_back({
+                           sm_sf[OUS_SF_ZONE_LSB+:OUS_ZONE_W],
+                           sm_slot_bit[j],
+                           sm_slot_sample[j*SAMPLE_W+:SAMPLE_W]
+                           });
         end
       end
 
       // Close accounting
       if (sm_sf[OUS_SF_END]) closes_in <= closes_in + 1;
+      if (sm_sf[OUS_SF_END]) close_zone_q.push_back(sm_sf[OUS_SF_ZONE_LSB+:OUS_ZONE_W]);
       if (pck_fifo_wr && pck_fifo_side[SIDE_W-1]) tlast_written <= tlast_written + 1;
       if (pck_lost) closes_lost <= closes_lost + 1;
     end
@@ -263,6 +307,8 @@ module ous_pck_chk (
       axis_tkeep
   ) && $stable(
       axis_tlast
+  ) && $stable(
+      axis_tdest
   ));
 
   // Beat format
@@ -337,6 +383,10 @@ module ous_pck_chk (
   a_stream_order :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !out_bad);
 
+  // Each beat carries the zone of its sector, pending closes included
+  a_zone :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !zone_bad);
+
   a_drop_marked_bad :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !bad_flag_missing);
 
@@ -372,6 +422,7 @@ bind ous_pck ous_pck_chk #(
     .axis_tuser     (axis_tuser),
     .axis_tkeep     (axis_tkeep),
     .axis_tlast     (axis_tlast),
+    .axis_tdest     (axis_tdest),
     .pck_start_s1   (pck_start_s1),
     .pck_due_s1     (pck_due_s1),
     .pck_close_s1   (pck_close_s1),

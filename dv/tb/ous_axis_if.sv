@@ -8,6 +8,7 @@ interface ous_axis_if (
   logic [ 8:0] tuser;
   logic [ 7:0] tkeep;
   logic        tlast;
+  logic [ 3:0] tdest;
 
   clocking mon_cb @(posedge clk);
     default input #1step;
@@ -17,5 +18,6 @@ interface ous_axis_if (
     input tuser;
     input tkeep;
     input tlast;
+    input tdest;
   endclocking
 endinterface

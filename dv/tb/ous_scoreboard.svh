@@ -35,6 +35,7 @@ class ous_scoreboard;
   int rises_since_reset;
   int beat_in_sector;
   int tvalid_errors;
+  int tdest_checked;
 
   // Datapath events and counts seen by the tests
   int found_events;
@@ -131,6 +132,7 @@ class ous_scoreboard;
     rises_since_reset = 0;
     beat_in_sector = 0;
     tvalid_errors = 0;
+    tdest_checked = 0;
     found_events = 0;
     miss_events = 0;
     hold_events = 0;
@@ -169,6 +171,7 @@ class ous_scoreboard;
     s.tuser = axis_vif.mon_cb.tuser;
     s.tkeep = axis_vif.mon_cb.tkeep;
     s.tlast = axis_vif.mon_cb.tlast;
+    s.tdest = axis_vif.mon_cb.tdest;
     return s;
   endfunction
 
@@ -182,17 +185,18 @@ class ous_scoreboard;
     if (prev_stalled) begin
       if (s.tvalid !== 1'b1) ous_report::error("axis", "TVALID dropped before the transfer");
       else if (s.tdata !== prev.tdata || s.tuser !== prev.tuser || s.tkeep !== prev.tkeep ||
-               s.tlast !== prev.tlast)
+               s.tlast !== prev.tlast || s.tdest !== prev.tdest)
         ous_report::error("axis", "beat changed while TREADY was low");
     end
     if (s.tvalid !== 1'b1) return;
-    if ($isunknown({s.tdata, s.tuser, s.tkeep, s.tlast})) begin
+    if ($isunknown({s.tdata, s.tuser, s.tkeep, s.tlast, s.tdest})) begin
       ous_report::error("axis", $sformatf(
-                        "unknown bits in a valid beat: data %h user %h keep %h last %b",
+                        "unknown bits in a valid beat: data %h user %h keep %h last %b dest %h",
                         s.tdata,
                         s.tuser,
                         s.tkeep,
-                        s.tlast
+                        s.tlast,
+                        s.tdest
                         ));
       return;
     end
@@ -212,28 +216,33 @@ class ous_scoreboard;
     ous_beat_t e;
     if (!pck.pop(e)) begin
       ous_report::error("axis", $sformatf(
-                        "transfer with nothing expected: data %016h user %03h keep %02h last %b",
+                        "transfer with nothing expected: data %016h user %03h keep %02h last %b dest %h",
                         s.tdata,
                         s.tuser,
                         s.tkeep,
-                        s.tlast
+                        s.tlast,
+                        s.tdest
                         ));
       return;
     end
-    if (s.tdata !== e.tdata || s.tuser !== e.tuser || s.tkeep !== e.tkeep || s.tlast !== e.tlast)
+    if (s.tdata !== e.tdata || s.tuser !== e.tuser || s.tkeep !== e.tkeep || s.tlast !== e.tlast ||
+        s.tdest !== e.tdest)
       ous_report::error("axis", $sformatf(
-                        "sector %0d beat %0d: got data %016h user %03h keep %02h last %b, model data %016h user %03h keep %02h last %b",
+                        "sector %0d beat %0d: got data %016h user %03h keep %02h last %b dest %h, model data %016h user %03h keep %02h last %b dest %h",
                         e.sector,
                         beat_in_sector,
                         s.tdata,
                         s.tuser,
                         s.tkeep,
                         s.tlast,
+                        s.tdest,
                         e.tdata,
                         e.tuser,
                         e.tkeep,
-                        e.tlast
+                        e.tlast,
+                        e.tdest
                         ));
+    tdest_checked++;
   endfunction
 
   // Datapath model of one cycle; returns the stream bus of this cycle
@@ -343,7 +352,7 @@ class ous_scoreboard;
       transfers++;
       compare_beat(s);
       beat_in_sector++;
-      rx_now.add(s.tdata, s.tuser, s.tkeep, cycle);
+      rx_now.add(s.tdata, s.tuser, s.tkeep, s.tdest, cycle);
       if (s.tlast === 1'b1) begin
         cov_keep = $countones(s.tkeep);
         cg_last.sample();
@@ -401,6 +410,7 @@ class ous_scoreboard;
     if (!check_outputs) return;
     if (s.tvalid !== 1'b0) ous_report::error("axis", $sformatf("TVALID %b in reset", s.tvalid));
     if (s.tlast !== 1'b0) ous_report::error("axis", $sformatf("TLAST %b in reset", s.tlast));
+    if (s.tdest !== 4'h0) ous_report::error("axis", $sformatf("TDEST %h in reset", s.tdest));
     if (s.pslverr !== 1'b0) ous_report::error("apb", $sformatf("PSLVERR %b in reset", s.pslverr));
     if ($isunknown(s.irq)) ous_report::error("irq", "irq unknown in reset");
     if ($isunknown(s.pready)) ous_report::error("apb", "PREADY unknown in reset");

@@ -42,6 +42,7 @@ module ous_tb_top;
       .axis_tuser(axis.tuser),
       .axis_tkeep(axis.tkeep),
       .axis_tlast(axis.tlast),
+      .axis_tdest(axis.tdest),
       .irq(sys.irq)
   );
 
@@ -86,6 +87,7 @@ module ous_tb_top;
     reset_samples++;
     if (axis.tvalid !== 1'b0) bad = {bad, $sformatf(" TVALID %b", axis.tvalid)};
     if (axis.tlast !== 1'b0) bad = {bad, $sformatf(" TLAST %b", axis.tlast)};
+    if (axis.tdest !== 4'h0) bad = {bad, $sformatf(" TDEST %h", axis.tdest)};
     if (apb.pready !== 1'b0) bad = {bad, $sformatf(" PREADY %b", apb.pready)};
     if (apb.pslverr !== 1'b0) bad = {bad, $sformatf(" PSLVERR %b", apb.pslverr)};
     if (sys.irq !== 1'b0) bad = {bad, $sformatf(" irq %b", sys.irq)};

@@ -39,6 +39,7 @@ module ous_tgt_tb;
   logic [8:0] axis_tuser;
   logic [7:0] axis_tkeep;
   logic axis_tlast;
+  logic [3:0] axis_tdest;
   logic irq;
 
 `ifdef OUS_TB_2R
@@ -71,6 +72,7 @@ module ous_tgt_tb;
       .axis_tuser(axis_tuser),
       .axis_tkeep(axis_tkeep),
       .axis_tlast(axis_tlast),
+      .axis_tdest(axis_tdest),
       .irq(irq)
   );
 
@@ -109,6 +111,7 @@ module ous_tgt_tb;
     logic [8:0] user;
     logic [7:0] keep;
     logic last;
+    logic [3:0] dest;
   } stream_beat_t;
   stream_beat_t stream_log[$];
   int tlast_count;
@@ -116,7 +119,7 @@ module ous_tgt_tb;
 
   always @(posedge clk) begin
     if (rst_n && axis_tvalid && axis_tready) begin
-      stream_log.push_back('{axis_tdata, axis_tuser, axis_tkeep, axis_tlast});
+      stream_log.push_back('{axis_tdata, axis_tuser, axis_tkeep, axis_tlast, axis_tdest});
       if (axis_tlast) tlast_count <= tlast_count + 1;
     end
   end
@@ -268,14 +271,16 @@ module ous_tgt_tb;
         $fdisplay(fd, "adc %0d %012h", b - gate_beat, beat_log[b]);
         if (s.readers > 1) $fdisplay(fd, "adc1 %0d %012h", b - gate_beat, beat1_log[b]);
       end
+      $fdisplay(fd, "param zone_sel %0d", zone_sel);
       foreach (stream_log[i])
       $fdisplay(
           fd,
-          "out %016h %03h %02h %0d",
+          "out %016h %03h %02h %0d %h",
           stream_log[i].data,
           stream_log[i].user,
           stream_log[i].keep,
-          stream_log[i].last
+          stream_log[i].last,
+          stream_log[i].dest
       );
       foreach (ous_instant_pkg::log[i])
       $fdisplay(
