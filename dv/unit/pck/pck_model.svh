@@ -5,6 +5,7 @@ typedef struct {
   logic [8:0]  user;
   logic [7:0]  keep;
   logic        last;
+  logic [3:0]  dest;
 } pck_beat_t;
 
 typedef struct {
@@ -12,6 +13,7 @@ typedef struct {
   bit                  finish;
   bit                  active;
   bit                  zone_err;
+  bit [3:0]            zone;
   int                  cnt;
   bit [7:0] sample[7];
   bit                  tbit[7];
@@ -47,6 +49,7 @@ class pck_model;
   bit dropping;
   bit held_by_pending;
   int pend;
+  bit [3:0] pend_zone[$];
   pck_beat_t fifo[$];
 
   // Registered event outputs expected in the current cycle
@@ -99,6 +102,7 @@ class pck_model;
     dropping = 0;
     held_by_pending = 0;
     pend = 0;
+    pend_zone.delete();
     fifo.delete();
     exp_tlast_written = 0;
     exp_overflow = 0;
@@ -126,6 +130,7 @@ class pck_model;
     bit lost;
     bit pend_add;
     bit write;
+    bit [3:0] close_zone;
     pck_beat_t wbeat;
 
     pop = (fifo.size() != 0) && tready;
@@ -183,6 +188,7 @@ class pck_model;
         end else begin
           pend_add = 1;
         end
+        close_zone = item_beat.dest;
       end else begin
         write = 1;
         wbeat = item_beat;
@@ -210,9 +216,11 @@ class pck_model;
       wbeat.user = 9'h100;
       wbeat.keep = '0;
       wbeat.last = 1;
+      wbeat.dest = pend_zone.pop_front();
       exp_tlast_written = 1;
       n_pend_written++;
     end
+    if (pend_add) pend_zone.push_back(close_zone);
 
     pend = pend - (pend_write ? 1 : 0) + (pend_add ? 1 : 0);
     if (pend > pend_peak) pend_peak = pend;
@@ -247,6 +255,7 @@ class pck_model;
           end
           item_beat.keep = 8'hff;
           item_beat.last = 0;
+          item_beat.dest = in.zone;
           res_sample.delete();
           res_bit.delete();
         end
@@ -258,6 +267,7 @@ class pck_model;
       item_beat.user = '0;
       item_beat.keep = '0;
       item_beat.last = 1;
+      item_beat.dest = in.zone;
       for (int k = 0; k < res_sample.size(); k++) begin
         item_beat.data[8*k+:8] = res_sample[k];
         item_beat.user[k] = res_bit[k];

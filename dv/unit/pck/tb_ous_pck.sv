@@ -12,7 +12,7 @@ module tb_ous_pck;
   logic [ 2:0] sm_slot_cnt;
   logic [55:0] sm_slot_sample;
   logic [ 6:0] sm_slot_bit;
-  logic [ 3:0] sm_sf;
+  logic [ 7:0] sm_sf;
   logic        sm_sync_found;
   logic        sm_sync_miss;
   logic        sec_acq_fail;
@@ -22,6 +22,7 @@ module tb_ous_pck;
   logic [ 8:0] axis_tuser;
   logic [ 7:0] axis_tkeep;
   logic        axis_tlast;
+  logic [ 3:0] axis_tdest;
   logic        pck_tlast_written;
   logic        pck_overflow;
   logic        pck_close_lost;
@@ -44,6 +45,7 @@ module tb_ous_pck;
       .axis_tuser       (axis_tuser),
       .axis_tkeep       (axis_tkeep),
       .axis_tlast       (axis_tlast),
+      .axis_tdest       (axis_tdest),
       .pck_tlast_written(pck_tlast_written),
       .pck_overflow     (pck_overflow),
       .pck_close_lost   (pck_close_lost),
@@ -87,6 +89,7 @@ module tb_ous_pck;
 
   // Stimulus state
   bit in_sector;
+  bit [3:0] sector_zone;
   bit closing;
   int beats_left;
   int gap_left;
@@ -138,7 +141,8 @@ module tb_ous_pck;
         beats_left--;
       end
     end else if (allow_new && (start_now || gap_left == 0)) begin
-      start_now = 0;
+      start_now   = 0;
+      sector_zone = 4'($urandom);
       if ($urandom_range(99) < zerr_pct) begin
         in.start = 1;
         in.finish = 1;
@@ -155,6 +159,7 @@ module tb_ous_pck;
     end else if (gap_left > 0) begin
       gap_left--;
     end
+    if (in.start || in.active || in.finish) in.zone = sector_zone;
     beat_index++;
     return in;
   endfunction
@@ -181,18 +186,20 @@ module tb_ous_pck;
     end else if (model.out_valid()) begin
       exp = model.out_beat();
       if (axis_tdata !== exp.data || axis_tuser !== exp.user || axis_tkeep !== exp.keep ||
-          axis_tlast !== exp.last) begin
+          axis_tlast !== exp.last || axis_tdest !== exp.dest) begin
         fail($sformatf(
-             "beat %0d: data %h user %h keep %h last %b, model %h %h %h %b",
+             "beat %0d: data %h user %h keep %h last %b dest %h, model %h %h %h %b %h",
              beats_out,
              axis_tdata,
              axis_tuser,
              axis_tkeep,
              axis_tlast,
+             axis_tdest,
              exp.data,
              exp.user,
              exp.keep,
-             exp.last
+             exp.last,
+             exp.dest
              ));
       end
     end
@@ -212,7 +219,7 @@ module tb_ous_pck;
       sm_slot_sample[8*j+:8] = in.sample[j];
       sm_slot_bit[j] = in.tbit[j];
     end
-    sm_sf = {in.zone_err, in.active, in.finish, in.start};
+    sm_sf = {in.zone, in.zone_err, in.active, in.finish, in.start};
     sm_sync_found = in.sync_found;
     sm_sync_miss = in.sync_miss;
     sec_acq_fail = in.acq_fail;
