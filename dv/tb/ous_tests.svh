@@ -1147,6 +1147,92 @@ class ous_tests;
     expect_equal(env.sb.rx.size() - n, 41, "TLAST beats after a release under one-cycle gates");
   endtask
 
+  // TDEST of each sector: zones back to back, zone-error sectors and a
+  // select change under the gate, also on closes that wait behind a full
+  // FIFO. The zones expected are those the test drove at each rise.
+  task sector_in_zone(int zone, int length, ref int expected[$]);
+    env.select_zone(zone);
+    queue_random(length + 4, 0);
+    env.gate.pulse(length);
+    expected.push_back(zone);
+  endtask
+
+  task zone_error_rise(int zone, ref int expected[$]);
+    env.gate.set(1'b1, 4'(zone));
+    env.gate.set_gate(1'b0);
+    env.cycles(2);
+    expected.push_back(zone);
+  endtask
+
+  task select_change_under_gate(int zone, int moved, ref int expected[$]);
+    env.select_zone(zone);
+    queue_random(24, 0);
+    fork
+      env.gate.pulse(20);
+      begin
+        env.cycles(6);
+        env.gate.set_zone(4'(moved));
+      end
+    join
+    expected.push_back(zone);
+  endtask
+
+  task t_tdest_zones();
+    int expected[$];
+    bit seen[int];
+    int n;
+    int pending_before;
+    bit [31:0] info;
+    bit [31:0] status;
+
+    transparent_zone(2, STEP_125);
+    transparent_zone(5, STEP_200);
+    transparent_zone(9, STEP_333);
+    n = env.sb.rx.size();
+    pending_before = env.sb.pck.closes_pending_total;
+
+    // Sink held low: beats of three zones fill the FIFO, and the later
+    // closes wait with their zones
+    env.sink.hold_low = 1'b1;
+    sector_in_zone(2, 60, expected);
+    sector_in_zone(5, 40, expected);
+    zone_error_rise(3, expected);
+    zone_error_rise(12, expected);
+    zone_error_rise(6, expected);
+    select_change_under_gate(9, 2, expected);
+    zone_error_rise(15, expected);
+    env.cycles(20);
+    env.sink.hold_low = 1'b0;
+    env.sink.set_random(70);
+    env.drain();
+    sector_report(info, status);
+    expect_true(status[OUS_ST_ZONE_ERR], "ZONE_ERR after zone-error rises");
+    expect_true(env.sb.pck.closes_pending_total > pending_before, "no close waited behind the FIFO");
+
+    // Zones back to back with the sink taking beats, and select changes
+    // under the gate
+    select_change_under_gate(2, 5, expected);
+    sector_in_zone(9, 12, expected);
+    sector_in_zone(5, 30, expected);
+    sector_in_zone(2, 1, expected);
+    zone_error_rise(0, expected);
+    select_change_under_gate(2, 9, expected);
+    sector_in_zone(9, 20, expected);
+    env.drain();
+    report_only();
+
+    expect_equal(env.sb.rx.size() - n, expected.size(), "sectors received");
+    for (int k = 0; k < expected.size() && n + k < env.sb.rx.size(); k++) begin
+      expect_equal(env.sb.rx[n+k].dest, expected[k], $sformatf("TDEST of sector %0d", k));
+      expect_true(!env.sb.rx[n+k].dest_mixed, $sformatf("TDEST changed within sector %0d", k));
+    end
+    expect_true(env.sb.tdest_checked > 0, "no beat compared");
+    foreach (expected[k]) seen[expected[k]] = 1'b1;
+    $display("MEASURE tdest: %0d sectors in %0d zones, %0d closes pending, %0d beats compared",
+             expected.size(), seen.num(), env.sb.pck.closes_pending_total - pending_before,
+             env.sb.tdest_checked);
+  endtask
+
   // More than 255 pending closes
   task t_close_lost();
     bit [31:0] info;
@@ -1517,6 +1603,7 @@ class ous_tests;
       "backpressure": t_backpressure();
       "long_stall": t_long_stall();
       "close_lost": t_close_lost();
+      "tdest_zones": t_tdest_zones();
       "close_hole": t_close_hole();
       "status_timing": t_status_timing();
       "reset_mid": t_reset_mid();
