@@ -266,4 +266,13 @@
 #define OUS_ZF_FLIM_MASK 0x0000FFFFu
 #define OUS_ZF_FLIM_EN (1u << 16)
 
+/* Stream sideband. TUSER holds the tentative bit of lane i in bit i and
+   the bad flag of a TLAST beat in bit 8. TDEST is the zone_sel sampled at
+   the sector's rise, on every beat of the sector, zone-error sectors
+   included. */
+#define OUS_TUSER_BIT(lane) (1u << (lane))
+#define OUS_TUSER_BAD (1u << 8)
+#define OUS_TDEST_WIDTH 4u
+#define OUS_TDEST_MASK 0x0000000Fu
+
 #endif /* OUS_REGS_H */
