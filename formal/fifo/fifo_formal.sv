@@ -9,7 +9,7 @@ module fifo_formal (
     input logic [1:0] sm_slot_cnt,
     input logic [5:0] sm_slot_sample,
     input logic [2:0] sm_slot_bit,
-    input logic [3:0] sm_sf,
+    input logic [7:0] sm_sf,
     input logic       sm_sync_found,
     input logic       sm_sync_miss,
     input logic       sec_acq_fail,
@@ -22,7 +22,8 @@ module fifo_formal (
   localparam int FIFO_AW = 2;
   localparam int DEPTH = 1 << FIFO_AW;
   localparam int DATA_W = LANES * SAMPLE_W;
-  localparam int SIDE_W = 2 * LANES + 2;
+  localparam int ZONE_W = 4;
+  localparam int SIDE_W = 2 * LANES + ZONE_W + 2;
   localparam int TICKET_W = FIFO_AW + 2;
 
   // Reset in the first cycle only

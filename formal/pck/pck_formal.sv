@@ -7,6 +7,7 @@
 module pck_formal (
     input logic       clk,
     input logic [1:0] in_kind,
+    input logic [3:0] in_zone,
     input logic [1:0] in_cnt,
     input logic       in_found,
     input logic       in_miss,
@@ -38,8 +39,11 @@ module pck_formal (
 
   // Sector flags as the sync-mark unit gives them. A closed stream may
   // start a sector or take a zone-error beat, an open one gets active
-  // beats until its end beat.
+  // beats until its end beat. Each sector keeps the zone picked at its
+  // start.
   logic open_q;
+  logic [3:0] zone_q;
+  logic [3:0] zone;
   logic start;
   logic active;
   logic finish;
@@ -60,7 +64,8 @@ module pck_formal (
       active = !in_kind[0];
       finish = in_kind[0];
     end
-    cnt = active ? in_cnt : 2'd0;
+    cnt  = active ? in_cnt : 2'd0;
+    zone = open_q ? zone_q : in_zone;
   end
 
   // A is marked once, in the slot the solver picks. B is the next sample,
@@ -98,6 +103,7 @@ module pck_formal (
   logic [LANES:0] axis_tuser;
   logic [LANES-1:0] axis_tkeep;
   logic axis_tlast;
+  logic [3:0] axis_tdest;
   logic pck_tlast_written;
   logic pck_overflow;
   logic pck_close_lost;
@@ -115,7 +121,7 @@ module pck_formal (
       .sm_slot_cnt      (cnt),
       .sm_slot_sample   (slot_sample),
       .sm_slot_bit      (slot_bit),
-      .sm_sf            ({zone_err, active, finish, start}),
+      .sm_sf            ({zone, zone_err, active, finish, start}),
       .sm_sync_found    (finish && in_found),
       .sm_sync_miss     (finish && in_miss),
       .sec_acq_fail     (finish && in_acq_fail),
@@ -125,6 +131,7 @@ module pck_formal (
       .axis_tuser       (axis_tuser),
       .axis_tkeep       (axis_tkeep),
       .axis_tlast       (axis_tlast),
+      .axis_tdest       (axis_tdest),
       .pck_tlast_written(pck_tlast_written),
       .pck_overflow     (pck_overflow),
       .pck_close_lost   (pck_close_lost),
@@ -143,6 +150,7 @@ module pck_formal (
   logic watch_closed;
   logic [COUNT_W-1:0] watch_sector;
   logic [SIZE_W-1:0] watch_size;
+  logic [3:0] watch_zone;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -156,6 +164,7 @@ module pck_formal (
       watch_size <= '0;
     end else begin
       open_q <= (open_q || start) && !finish;
+      zone_q <= zone;
       if (a_now) begin
         a_marked <= 1'b1;
         a_sector <= closes_in;
@@ -172,6 +181,7 @@ module pck_formal (
         watch_closed <= finish;
         watch_sector <= closes_in;
         watch_size   <= SIZE_W'(cnt);
+        watch_zone   <= zone;
       end else if (watch_open) begin
         watch_size <= watch_size + SIZE_W'(cnt);
         if (finish) begin
@@ -198,6 +208,7 @@ module pck_formal (
   logic [LANES:0] prev_user;
   logic [LANES-1:0] prev_keep;
   logic prev_last;
+  logic [3:0] prev_dest;
 
   // A sector whose first drop was behind a pending close. Its later beats
   // are the ones that would open a hole if they were written.
@@ -299,6 +310,7 @@ module pck_formal (
       prev_user  <= axis_tuser;
       prev_keep  <= axis_tkeep;
       prev_last  <= axis_tlast;
+      prev_dest  <= axis_tdest;
     end
   end
 
@@ -310,6 +322,7 @@ module pck_formal (
         assert (axis_tvalid);
         assert (axis_tdata == prev_data && axis_tuser == prev_user);
         assert (axis_tkeep == prev_keep && axis_tlast == prev_last);
+        assert (axis_tdest == prev_dest);
       end
       if (axis_tvalid) begin
         assert (keep_ok);
@@ -328,8 +341,12 @@ module pck_formal (
 `endif
 
 `ifdef PCK_FRAME
-      // A and B leave inside their own sector
+      // A and B leave inside their own sector, and every beat of the
+      // watched sector, its close included, carries that sector's zone
       if (axis_tvalid) assert (frame_ok);
+      if (axis_tvalid && !lost_seen && watch_marked && tlast_out == watch_sector) begin
+        assert (axis_tdest == watch_zone);
+      end
 `endif
 
 `ifdef PCK_SIZE
