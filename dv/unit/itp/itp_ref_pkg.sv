@@ -15,9 +15,10 @@ package itp_ref_pkg;
   localparam int SfEnd = 1;
   localparam int SfActive = 2;
   localparam int SfZerr = 3;
+  localparam int SfZoneLsb = 4;
 
   typedef struct {
-    bit [3:0] sf;
+    bit [7:0] sf;
     bit hold;
     int x[MaxReaders][Lanes];
     longint cfg_step;
@@ -50,7 +51,7 @@ package itp_ref_pkg;
     int sidx;
     int epoch;
     bit track;
-    bit [3:0] sf;
+    bit [7:0] sf;
     bit hold;
     bit indexed;
     // NCO after the beat
@@ -182,7 +183,7 @@ package itp_ref_pkg;
 
       // Loop result, taken only by an active beat after the start beat, and
       // saturated to an eighth of a sample
-      a  = 0;
+      a = 0;
       ds = 0;
       if (lr.valid && !acq.handoff) begin
         if (lr.epoch != epoch) r.drop_epoch = 1;
@@ -271,12 +272,12 @@ package itp_ref_pkg;
         r.sat_high = (step < bounded);
       end
       if (jump) epoch_step = 1;
-      r.step  = step;
+      r.step = step;
       r.phase = phase;
       r.ref_step = ref_step;
 
       // Slots
-      r.cnt   = active ? n : 0;
+      r.cnt = active ? n : 0;
       for (int j = 0; j < r.cnt; j++) begin
         r.lane[j] = int'(x[j] / One);
         r.mu[j]   = int'((x[j] % One) / (One / 64));

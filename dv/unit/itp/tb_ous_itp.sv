@@ -13,7 +13,7 @@ module tb_ous_itp #(
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic [READERS*BeatW-1:0] lad_data = '0;
-  logic [3:0] lad_sf = '0;
+  logic [7:0] lad_sf = '0;
   logic lad_hold = 1'b0;
   logic [23:0] cfg_step = '0;
   logic [31:0] cfg_acq_mode = '0;
@@ -35,7 +35,7 @@ module tb_ous_itp #(
   logic [15:0] itp_sidx;
   logic [3:0] itp_epoch;
   logic itp_track;
-  logic [3:0] itp_sf;
+  logic [7:0] itp_sf;
   logic itp_hold;
   logic [23:0] itp_step;
   logic itp_step_sat;
@@ -46,37 +46,37 @@ module tb_ous_itp #(
   ous_itp #(
       .READERS(READERS)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lad_data     (lad_data),
-      .lad_sf       (lad_sf),
-      .lad_hold     (lad_hold),
-      .cfg_step     (cfg_step),
-      .cfg_freq_lim (cfg_freq_lim),
-      .cfg_acq_mode (cfg_acq_mode),
-      .cfg_offset   (cfg_offset),
-      .tl_loop_valid(tl_loop_valid),
-      .tl_loop_adj  (tl_loop_adj),
-      .tl_loop_dstep(tl_loop_dstep),
-      .tl_loop_epoch(tl_loop_epoch),
-      .acq_handoff  (acq_handoff),
-      .acq_release  (acq_release),
-      .acq_jump     (acq_jump),
-      .acq_step     (acq_step),
-      .itp_slot_cnt (itp_slot_cnt),
-      .itp_slot_data(itp_slot_data),
-      .itp_slot_lane(itp_slot_lane),
-      .itp_slot_mu  (itp_slot_mu),
-      .itp_bidx     (itp_bidx),
-      .itp_sidx     (itp_sidx),
-      .itp_epoch    (itp_epoch),
-      .itp_track    (itp_track),
-      .itp_sf       (itp_sf),
-      .itp_hold     (itp_hold),
-      .itp_step     (itp_step),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lad_data       (lad_data),
+      .lad_sf         (lad_sf),
+      .lad_hold       (lad_hold),
+      .cfg_step       (cfg_step),
+      .cfg_freq_lim   (cfg_freq_lim),
+      .cfg_acq_mode   (cfg_acq_mode),
+      .cfg_offset     (cfg_offset),
+      .tl_loop_valid  (tl_loop_valid),
+      .tl_loop_adj    (tl_loop_adj),
+      .tl_loop_dstep  (tl_loop_dstep),
+      .tl_loop_epoch  (tl_loop_epoch),
+      .acq_handoff    (acq_handoff),
+      .acq_release    (acq_release),
+      .acq_jump       (acq_jump),
+      .acq_step       (acq_step),
+      .itp_slot_cnt   (itp_slot_cnt),
+      .itp_slot_data  (itp_slot_data),
+      .itp_slot_lane  (itp_slot_lane),
+      .itp_slot_mu    (itp_slot_mu),
+      .itp_bidx       (itp_bidx),
+      .itp_sidx       (itp_sidx),
+      .itp_epoch      (itp_epoch),
+      .itp_track      (itp_track),
+      .itp_sf         (itp_sf),
+      .itp_hold       (itp_hold),
+      .itp_step       (itp_step),
       .itp_start_phase(),
-      .itp_step_sat (itp_step_sat),
-      .itp_freq_lim (itp_freq_lim)
+      .itp_step_sat   (itp_step_sat),
+      .itp_freq_lim   (itp_freq_lim)
   );
 
   // Stimulus plan, one entry per beat
@@ -276,13 +276,15 @@ module tb_ous_itp #(
   function automatic void make_flags();
     bit open = 0;
     bit last_gate = 0;
+    bit [3:0] zone = '0;
     for (int c = 0; c < plan_len; c++) begin
-      bit [3:0] sf = '0;
+      bit [7:0] sf = '0;
       if (c == plan_reset_at) begin
         open = 0;
         last_gate = 0;
       end
       if (plan_gate[c] && !last_gate) begin
+        zone = zone + 4'd5;
         sf[SfStart] = 1;
         if (plan_zerr[c]) begin
           sf[SfEnd]  = 1;
@@ -298,6 +300,7 @@ module tb_ous_itp #(
         open = 0;
       end
       last_gate = plan_gate[c];
+      if (sf != '0) sf[SfZoneLsb+:4] = zone;
       beats[c].sf = sf;
       beats[c].hold = plan_hold[c];
       beats[c].cfg_step = plan_step[c];
@@ -420,7 +423,7 @@ module tb_ous_itp #(
 
   task automatic count_events(int t);
     rec_t r = recs[t];
-    int tag = plan_tag[t];
+    int   tag = plan_tag[t];
     if (r.sf[SfActive]) begin
       n_active++;
       n_slots += r.cnt;
@@ -495,8 +498,8 @@ module tb_ous_itp #(
     rst_n = 1'b0;
     drive_beat(pre_beat);
     tl_loop_valid = 1'b0;
-    acq_handoff = 1'b0;
-    acq_release = 1'b0;
+    acq_handoff   = 1'b0;
+    acq_release   = 1'b0;
     repeat (3) @(negedge clk);
 
     for (int c = 0; c < plan_len; c++) begin
@@ -509,7 +512,7 @@ module tb_ous_itp #(
         @(posedge clk);
         #0.5 rst_n = 1'b0;
         model.reset();
-        lr_prev = '{default: 0};
+        lr_prev  = '{default: 0};
         acq_prev = '{default: 0};
         n_reset++;
         repeat (2) @(negedge clk);
@@ -549,7 +552,7 @@ module tb_ous_itp #(
         if (plan_bad_epoch[t]) lr_now.epoch = (lr_now.epoch + 1 + $urandom_range(14)) % 16;
       end
       tl_loop_valid = lr_now.valid;
-      tl_loop_adj   = 26'(lr_now.adj);
+      tl_loop_adj = 26'(lr_now.adj);
       tl_loop_dstep = 16'(lr_now.dstep);
       tl_loop_epoch = 4'(lr_now.epoch);
 
@@ -571,7 +574,7 @@ module tb_ous_itp #(
       if (beats[c].sf[SfStart] && c > 0 && beats[c].cfg_step != beats[c-1].cfg_step)
         $fatal(1, "plan changes the zone step on start beat %0d", c);
 
-      lr_prev = lr_now;
+      lr_prev  = lr_now;
       acq_prev = acq_now;
     end
   endtask
@@ -653,8 +656,15 @@ module tb_ous_itp #(
   // signs up to the eighth-sample limit and past it, and runs of them at the
   // limit. A negative V adds an instant, seven slots at the smallest step.
   task automatic test_adj_rule();
-    longint steps[7] = '{8 * One / 7, 8 * One / 6, 8 * One / 5, 2 * One, 8 * One / 3, StepMin,
-                         StepMax};
+    longint steps[7] = '{
+        8 * One / 7,
+        8 * One / 6,
+        8 * One / 5,
+        2 * One,
+        8 * One / 3,
+        StepMin,
+        StepMax
+    };
     int len = 520;
     plan_init(20 + 7 * (len + 10));
     for (int s = 0; s < 7; s++) add_sector(10 + s * (len + 10), len, steps[s], 0, 1, 0, 0, s + 1);
@@ -677,7 +687,7 @@ module tb_ous_itp #(
       for (int c = first + 60; c < first + 72; c++) plan_adj[c] = -AdjLimit;
       for (int c = first + 72; c < first + 80; c++) plan_adj[c] = -(longint'(1) <<< 25);
       for (int c = first + 100; c < first + 500; c++)
-        if ($urandom_range(7) != 0) plan_adj[c] = signed_range(-AdjLimit, -AdjLimit / 2);
+      if ($urandom_range(7) != 0) plan_adj[c] = signed_range(-AdjLimit, -AdjLimit / 2);
     end
     run_plan();
     for (int s = 1; s <= 7; s++) begin
@@ -696,17 +706,29 @@ module tb_ous_itp #(
   // below 2 an early one gives m = +1, so those steps get more sectors and
   // mostly jumps of that sign.
   task automatic test_handoff();
-    longint steps[11] = '{8 * One / 7, 8 * One / 6, 8 * One / 5, 2 * One, 8 * One / 3,
-                          33 * One / 10, 36 * One / 10, StepMax, StepMax, 8 * One / 7, StepMin};
+    longint steps[11] = '{
+        8 * One / 7,
+        8 * One / 6,
+        8 * One / 5,
+        2 * One,
+        8 * One / 3,
+        33 * One / 10,
+        36 * One / 10,
+        StepMax,
+        StepMax,
+        8 * One / 7,
+        StepMin
+    };
     int sectors = 165;
     int len = 70;
     plan_init(20 + sectors * (len + 6));
     for (int s = 0; s < sectors; s++) begin
       int first = 10 + s * (len + 6);
-      longint zone = steps[s % 11];
+      longint zone = steps[s%11];
       longint clamped = clamp(zone, StepMin, StepMax);
-      longint estimate = clamp(clamped + signed_range(-clamped / 128, clamped / 128), StepMin,
-                               StepMax);
+      longint estimate = clamp(
+          clamped + signed_range(-clamped / 128, clamped / 128), StepMin, StepMax
+      );
       int at = first + 8 + int'($urandom_range(20));
       longint jump;
       add_sector(first, len, zone, 0, 0);
@@ -761,8 +783,8 @@ module tb_ous_itp #(
     // Tag 2: gear shift at beat 560, large increments before and small after
     add_sector(420, 400, 5 * One / 2, 0, 1, 0, {15'd0, 1'b1, 16'd12000}, 2);
     for (int c = 420; c < 560; c++) plan_dstep[c] = signed_range(-1500, 3000);
-    for (int c = 560; c < 820; c++) plan_dstep[c] = (c < 700) ? -signed_range(200, 600) :
-        signed_range(200, 600);
+    for (int c = 560; c < 820; c++)
+      plan_dstep[c] = (c < 700) ? -signed_range(200, 600) : signed_range(200, 600);
     for (int c = 560; c < 820; c++) plan_tag[c] = 3;
     add_hold(640, 25);
     // Tag 4: near the smallest step, with S_0 - L below it
@@ -787,7 +809,7 @@ module tb_ous_itp #(
       add_sector(first, 240, zone, 0, 0, 0, {15'd0, 1'b1, 16'd5000}, 8);
       add_handoff(first + 12, jump_of(signed_range(-32768, 32767), estimate), estimate);
       for (int c = first + 13; c < first + 240; c++)
-        plan_dstep[c] = (c < first + 120) ? signed_range(0, 500) : -signed_range(0, 500);
+      plan_dstep[c] = (c < first + 120) ? signed_range(0, 500) : -signed_range(0, 500);
       add_hold(first + 150, 10);
     end
     for (int c = 0; c < plan_len; c++) plan_adj[c] = signed_range(-AdjLimit / 4, AdjLimit / 4);
@@ -955,8 +977,9 @@ module tb_ous_itp #(
       if (!bypass && !zone_err && sector_len >= 12 && $urandom_range(9) != 0) begin
         int at = c + 8 + int'($urandom_range(sector_len - 10));
         longint clamped = clamp(step, StepMin, StepMax);
-        longint estimate = clamp(clamped + signed_range(-clamped / 128, clamped / 128), StepMin,
-                                 StepMax);
+        longint estimate = clamp(
+            clamped + signed_range(-clamped / 128, clamped / 128), StepMin, StepMax
+        );
         if ($urandom_range(4) == 0) add_failure(at);
         else add_handoff(at, jump_of(signed_range(-32768, 32767), estimate), estimate);
       end
