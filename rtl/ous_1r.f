@@ -15,6 +15,7 @@ rtl/ous_fse.v
 rtl/ous_lad.v
 rtl/ous_acq_trig.v
 rtl/ous_acq_demod.v
+rtl/ous_booth.v
 rtl/ous_acq_joint.v
 rtl/ous_acq_block.v
 rtl/ous_acq_cordic.v

@@ -67,33 +67,15 @@ module ous_acq_joint (
   genvar part;
   genvar term;
   genvar digit;
+  genvar response;
   integer r;
-
-  // Radix-4 Booth digits {neg, two, one} of a response value
-  function [DIGIT_W-1:0] booth;
-    input [RESP_W-1:0] value;
-    integer index;
-    reg high;
-    reg middle;
-    reg low;
-    begin
-      for (index = 0; index < DIGITS; index = index + 1) begin
-        high = value[2*index+1];
-        middle = value[2*index];
-        low = (index == 0) ? 1'b0 : value[2*index-1];
-        booth[3*index] = middle ^ low;
-        booth[3*index+1] = (high & ~middle & ~low) | (~high & middle & low);
-        booth[3*index+2] = high & ~(middle & low);
-      end
-    end
-  endfunction
 
   // The capture lock keeps the staging steady from the rise, so the value
   // loaded before the start beat is the one staged at the rise. Holding it
   // from the start beat on means the products never wait on a start select.
   wire jt_start = dm_sf[OUS_SF_START] & ~dm_sf[OUS_SF_ZERR];
   wire jt_stop = dm_sf[OUS_SF_END];
-  reg  jt_open_q;
+  reg jt_open_q;
   wire jt_load = ~jt_start & (~jt_open_q | jt_stop);
 
   always @(posedge clk or negedge rst_n) begin
@@ -132,6 +114,19 @@ module ous_acq_joint (
   endgenerate
 
   // Kept as Booth digits, so the products start from registers
+  wire [DIGIT_W-1:0] jt_resp_digits[0:RESPONSES-1];
+
+  generate
+    for (response = 0; response < RESPONSES; response = response + 1) begin : g_booth
+      ous_booth #(
+          .WIDTH(RESP_W)
+      ) u_booth (
+          .value (jt_resp_cfg[response]),
+          .digits(jt_resp_digits[response])
+      );
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (r = 0; r < RESPONSES; r = r + 1) begin
@@ -139,7 +134,7 @@ module ous_acq_joint (
       end
     end else if (jt_load) begin
       for (r = 0; r < RESPONSES; r = r + 1) begin
-        jt_resp_digits_q[r] <= booth(jt_resp_cfg[r]);
+        jt_resp_digits_q[r] <= jt_resp_digits[r];
       end
     end
   end

@@ -103,35 +103,25 @@ module ous_jeq (
   localparam integer DIGITS = OUS_JEQ_TAP_W / 2;
   localparam integer DIGIT_W = 3 * DIGITS;
 
-  function [DIGIT_W-1:0] booth;
-    input [OUS_JEQ_TAP_W-1:0] tap;
-    integer digit;
-    reg high;
-    reg middle;
-    reg low;
-    begin
-      for (digit = 0; digit < DIGITS; digit = digit + 1) begin
-        high = tap[2*digit+1];
-        middle = tap[2*digit];
-        low = (digit == 0) ? 1'b0 : tap[2*digit-1];
-        booth[3*digit] = middle ^ low;
-        booth[3*digit+1] = (high & ~middle & ~low) | (~high & middle & low);
-        booth[3*digit+2] = high & ~(middle & low);
-      end
-    end
-  endfunction
+  wire [TERMS*DIGIT_W-1:0] jeq_digits;
+  reg  [TERMS*DIGIT_W-1:0] jeq_digits_q;
 
-  reg [TERMS*DIGIT_W-1:0] jeq_digits_q;
-  integer term_index;
+  generate
+    for (term = 0; term < TERMS; term = term + 1) begin : g_booth
+      ous_booth #(
+          .WIDTH(OUS_JEQ_TAP_W)
+      ) u_booth (
+          .value (cfg_jeq_taps[term*OUS_JEQ_TAP_W+:OUS_JEQ_TAP_W]),
+          .digits(jeq_digits[term*DIGIT_W+:DIGIT_W])
+      );
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       jeq_digits_q <= {(TERMS * DIGIT_W) {1'b0}};
     end else if (jeq_load) begin
-      for (term_index = 0; term_index < TERMS; term_index = term_index + 1) begin
-        jeq_digits_q[term_index*DIGIT_W+:DIGIT_W] <=
-            booth(cfg_jeq_taps[term_index*OUS_JEQ_TAP_W+:OUS_JEQ_TAP_W]);
-      end
+      jeq_digits_q <= jeq_digits;
     end
   end
 

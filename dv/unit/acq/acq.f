@@ -4,6 +4,7 @@ rtl/ous_prefix_add.v
 rtl/ous_tl_csa.v
 rtl/ous_acq_trig.v
 rtl/ous_acq_demod.v
+rtl/ous_booth.v
 rtl/ous_acq_joint.v
 rtl/ous_acq_block.v
 rtl/ous_acq_cordic.v
