@@ -222,7 +222,9 @@ module ous_acq_block #(
       .a       (bk_cont ? bk_acc_i : {ACC_W{1'b0}}),
       .b       (bk_g0_i),
       .subtract(1'b0),
-      .sum     (bk_sum0_i)
+      .sum     (bk_sum0_i),
+      .carry   (),
+      .sign    ()
   );
 
   ous_prefix_add #(
@@ -231,7 +233,9 @@ module ous_acq_block #(
       .a       (bk_cont ? bk_acc_q : {ACC_W{1'b0}}),
       .b       (bk_g0_q),
       .subtract(1'b0),
-      .sum     (bk_sum0_q)
+      .sum     (bk_sum0_q),
+      .carry   (),
+      .sign    ()
   );
 
   wire bk_emit_a = bk_present_in[0] & bk_ends_in[0];
@@ -500,7 +504,9 @@ module ous_acq_block #(
       .a       (bk_re_cs3[0+:DW]),
       .b       (bk_re_cs3[DW+:DW]),
       .subtract(1'b0),
-      .sum     (bk_d_re_next)
+      .sum     (bk_d_re_next),
+      .carry   (),
+      .sign    ()
   );
 
   ous_prefix_add #(
@@ -509,7 +515,9 @@ module ous_acq_block #(
       .a       (bk_im_cs4[0+:DW]),
       .b       (bk_im_cs4[DW+:DW]),
       .subtract(1'b0),
-      .sum     (bk_d_im_next)
+      .sum     (bk_d_im_next),
+      .carry   (),
+      .sign    ()
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -158,7 +158,9 @@ module ous_acq_cordic #(
           .a       (prev_x),
           .b       (y_shift_a),
           .subtract(1'b0),
-          .sum     (x_a_up)
+          .sum     (x_a_up),
+          .carry   (),
+          .sign    ()
       );
 
       ous_prefix_add #(
@@ -167,7 +169,9 @@ module ous_acq_cordic #(
           .a       (prev_x),
           .b       (y_shift_a),
           .subtract(1'b1),
-          .sum     (x_a_down)
+          .sum     (x_a_down),
+          .carry   (),
+          .sign    ()
       );
 
       ous_prefix_add #(
@@ -176,7 +180,9 @@ module ous_acq_cordic #(
           .a       (prev_y),
           .b       (x_shift_a),
           .subtract(1'b1),
-          .sum     (y_a_up)
+          .sum     (y_a_up),
+          .carry   (),
+          .sign    ()
       );
 
       ous_prefix_add #(
@@ -185,7 +191,9 @@ module ous_acq_cordic #(
           .a       (prev_y),
           .b       (x_shift_a),
           .subtract(1'b0),
-          .sum     (y_a_down)
+          .sum     (y_a_down),
+          .carry   (),
+          .sign    ()
       );
 
       wire signed [CW-1:0] x_a = up_a ? x_a_up : x_a_down;
@@ -206,7 +214,9 @@ module ous_acq_cordic #(
           .a       (x_a),
           .b       (y_shift_b),
           .subtract(1'b0),
-          .sum     (x_b_up)
+          .sum     (x_b_up),
+          .carry   (),
+          .sign    ()
       );
 
       ous_prefix_add #(
@@ -215,7 +225,9 @@ module ous_acq_cordic #(
           .a       (x_a),
           .b       (y_shift_b),
           .subtract(1'b1),
-          .sum     (x_b_down)
+          .sum     (x_b_down),
+          .carry   (),
+          .sign    ()
       );
 
       ous_prefix_add #(
@@ -224,7 +236,9 @@ module ous_acq_cordic #(
           .a       (y_a),
           .b       (x_shift_b),
           .subtract(1'b1),
-          .sum     (y_b_up)
+          .sum     (y_b_up),
+          .carry   (),
+          .sign    ()
       );
 
       ous_prefix_add #(
@@ -233,7 +247,9 @@ module ous_acq_cordic #(
           .a       (y_a),
           .b       (x_shift_b),
           .subtract(1'b0),
-          .sum     (y_b_down)
+          .sum     (y_b_down),
+          .carry   (),
+          .sign    ()
       );
 
       wire signed [CW-1:0] x_b = up_b ? x_b_up : x_b_down;

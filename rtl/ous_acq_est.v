@@ -545,7 +545,9 @@ module ous_acq_est (
           .a       (save_sum),
           .b       ({save_carry, 1'b0}),
           .subtract(1'b0),
-          .sum     (est_part_next[part])
+          .sum     (est_part_next[part]),
+          .carry   (),
+          .sign    ()
       );
     end
   endgenerate

@@ -336,7 +336,7 @@ module ous_core #(
       .lad_sf         (lad_sf),
       .lad_hold       (lad_hold),
       .cfg_step       (zone_step[OUS_STEP_W-1:0]),
-      .cfg_freq_lim   (zone_freq_lim),
+      .cfg_freq_lim   (zone_freq_lim[OUS_ZF_FLIM_FIELD_W-1:0]),
       .cfg_acq_mode   (zone_acq_mode),
       .cfg_offset     (zone_offsets),
       .tl_loop_valid  (tl_loop_valid),

@@ -70,7 +70,7 @@ module ous_itp #(
   input wire [OUS_SF_W-1:0] lad_sf;
   input wire lad_hold;
   input wire [OUS_STEP_W-1:0] cfg_step;
-  input wire [31:0] cfg_freq_lim;
+  input wire [OUS_ZF_FLIM_FIELD_W-1:0] cfg_freq_lim;
   input wire [31:0] cfg_acq_mode;
   /* verilator lint_off UNUSEDSIGNAL */
   // A single reader has no offset
@@ -99,7 +99,7 @@ module ous_itp #(
   output wire [OUS_STEP_W-1:0] itp_step;
   output wire itp_step_sat;
   output wire itp_freq_lim;
-  output wire [1:0] itp_wrap;
+  output wire [OUS_AS_WRAP_W-1:0] itp_wrap;
   output wire itp_wrap_valid;
 
   genvar reader;
@@ -112,38 +112,40 @@ module ous_itp #(
   wire itp_hold_s1;
   wire [OUS_EPOCH_W-1:0] itp_epoch_s1;
   wire itp_release_s1;
-  wire [1:0] itp_wrap_s1;
+  wire [OUS_AS_WRAP_W-1:0] itp_wrap_s1;
 
   ous_nco u_nco (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .lad_sf         (lad_sf),
-      .lad_hold       (lad_hold),
-      .cfg_step       (cfg_step),
-      .cfg_freq_lim   (cfg_freq_lim),
-      .tl_loop_valid  (tl_loop_valid),
-      .tl_loop_adj    (tl_loop_adj),
-      .tl_loop_dstep  (tl_loop_dstep),
-      .tl_loop_epoch  (tl_loop_epoch),
-      .acq_handoff    (acq_handoff),
-      .acq_release    (acq_release),
-      .acq_jump       (acq_jump),
-      .acq_step       (acq_step),
-      .itp_cnt_s1     (itp_cnt_s1),
-      .itp_lane_s1    (itp_lane_s1),
-      .itp_mu_s1      (itp_mu_s1),
-      .itp_sf_s1      (itp_sf_s1),
-      .itp_hold_s1    (itp_hold_s1),
-      .itp_epoch_s1   (itp_epoch_s1),
-      .itp_release_s1 (itp_release_s1),
-      .itp_wrap_s1    (itp_wrap_s1),
-      .itp_wrap       (itp_wrap),
-      .itp_wrap_valid (itp_wrap_valid),
-      .itp_start_phase(itp_start_phase),
-      .itp_step       (itp_step),
-      .itp_step_sat   (itp_step_sat),
-      .itp_freq_lim   (itp_freq_lim)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lad_sf           (lad_sf),
+      .lad_hold         (lad_hold),
+      .cfg_step         (cfg_step),
+      .cfg_freq_lim     (cfg_freq_lim),
+      .tl_loop_valid    (tl_loop_valid),
+      .tl_loop_adj      (tl_loop_adj),
+      .tl_loop_dstep    (tl_loop_dstep),
+      .tl_loop_epoch    (tl_loop_epoch),
+      .acq_handoff      (acq_handoff),
+      .acq_release      (acq_release),
+      .acq_jump         (acq_jump),
+      .acq_step         (acq_step),
+      .itp_cnt_s1       (itp_cnt_s1),
+      .itp_lane_s1      (itp_lane_s1),
+      .itp_mu_s1        (itp_mu_s1),
+      .itp_sf_s1        (itp_sf_s1),
+      .itp_hold_s1      (itp_hold_s1),
+      .itp_epoch_s1     (itp_epoch_s1),
+      .itp_release_s1   (itp_release_s1),
+      .itp_wrap_s1      (itp_wrap_s1),
+      .itp_wrap_valid_s1(itp_wrap_valid),
+      .itp_start_phase  (itp_start_phase),
+      .itp_step         (itp_step),
+      .itp_step_sat     (itp_step_sat),
+      .itp_freq_lim     (itp_freq_lim)
   );
+
+  // The hand-off's m leaves for ACQ_STEP from a register
+  assign itp_wrap = itp_wrap_s1;
 
   // Indexes, tracking and slot pipeline
   wire [ OUS_CNT_W-1:0] itp_cnt_s3;

@@ -7,13 +7,17 @@ module ous_prefix_add #(
     a,
     b,
     subtract,
-    sum
+    sum,
+    carry,
+    sign
 );
 
   input wire [WIDTH-1:0] a;
   input wire [WIDTH-1:0] b;
   input wire subtract;
   output reg [WIDTH-1:0] sum;
+  output reg carry;
+  output reg sign;
 
   reg [WIDTH-1:0] operand;
   reg [WIDTH-1:0] propagate;
@@ -41,7 +45,9 @@ module ous_prefix_add #(
       gen  = gen_next;
       prop = prop_next;
     end
-    sum = propagate ^ {gen[WIDTH-2:0], subtract};
+    sum   = propagate ^ {gen[WIDTH-2:0], subtract};
+    carry = gen[WIDTH-1];
+    sign  = sum[WIDTH-1];
   end
 
 endmodule

@@ -52,7 +52,9 @@ module ous_tl_filter (
       .a       (tl_sum_s3[SUM_W-1:0]),
       .b       (tl_sum_s3[SUM_W+:SUM_W]),
       .subtract(1'b0),
-      .sum     (tl_sum)
+      .sum     (tl_sum),
+      .carry   (),
+      .sign    ()
   );
 
   wire [SUM_W-OUS_TED_SHIFT-1:0] tl_scaled = tl_sum[SUM_W-1:OUS_TED_SHIFT];

@@ -18,8 +18,8 @@ module ous_itp_chk #(
     nco_epoch,
     nco_start_phase,
     nco_phase,
-    nco_step_use,
-    nco_adj_use,
+    nco_zone_step,
+    nco_adj_base,
     nco_apply,
     nco_dstep,
     nco_ref_step,
@@ -61,7 +61,7 @@ module ous_itp_chk #(
   /* verilator lint_on SYNCASYNCNET */
   input logic [OUS_SF_W-1:0] lad_sf;
   input logic lad_hold;
-  input logic [31:0] cfg_freq_lim;
+  input logic [OUS_ZF_FLIM_FIELD_W-1:0] cfg_freq_lim;
   input logic tl_loop_valid;
   input logic [OUS_ADJ_W-1:0] tl_loop_adj;
   input logic acq_handoff;
@@ -70,8 +70,8 @@ module ous_itp_chk #(
   input logic [OUS_EPOCH_W-1:0] nco_epoch;
   input logic [OUS_PHASE_W-1:0] nco_start_phase;
   input logic [OUS_PHASE_W-1:0] nco_phase;
-  input logic [OUS_STEP_W-1:0] nco_step_use;
-  input logic [SUM_W-1:0] nco_adj_use;
+  input logic [OUS_STEP_W-1:0] nco_zone_step;
+  input logic [SUM_W-1:0] nco_adj_base;
   input logic nco_apply;
   input logic [OUS_DSTEP_W-1:0] nco_dstep;
   input logic [OUS_STEP_W-1:0] nco_ref_step;
@@ -80,7 +80,7 @@ module ous_itp_chk #(
   input logic [OUS_STEP_W-1:0] itp_step;
   input logic itp_step_sat;
   input logic itp_freq_lim;
-  input logic [1:0] itp_wrap;
+  input logic [OUS_AS_WRAP_W-1:0] itp_wrap;
   input logic itp_wrap_valid;
   input logic [OUS_CNT_W-1:0] itp_slot_cnt;
   input logic [READERS*SLOT_BUS_W-1:0] itp_slot_data;
@@ -138,10 +138,16 @@ module ous_itp_chk #(
   assign steer = lad_sf[OUS_SF_ACTIVE] && !start;
   assign handoff_beat = handoff_now && steer && !lad_hold;
 
+  // Step and adjustment in use: the zone step on a start beat, and the
+  // registered adjustment, held less the beat length, on a beat that applies it
+  logic [SUM_W-1:0] adj_use;
+
+  assign adj_use = (nco_apply || handoff_beat) ? nco_adj_base + SUM_W'(BEAT_LEN) : '0;
+
   always_comb begin
     phase_value = longint'(nco_phase);
-    step_value = longint'(nco_step_use);
-    adj_value = longint'($signed(nco_adj_use));
+    step_value = longint'(start ? nco_zone_step : itp_step);
+    adj_value = longint'($signed(adj_use));
     estimate_value = longint'(estimate_now);
     wraps = 0;
     for (int j = 0; j <= OUS_SLOTS; j++) begin
@@ -240,10 +246,18 @@ module ous_itp_chk #(
       estimate_value
   ) < BEAT_LEN);
 
-  // m of the hand-off for ACQ_STEP, only on the hand-off beat
+  // m of the hand-off for ACQ_STEP, registered, so a cycle after the
+  // hand-off beat only
   a_wrap :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      itp_wrap_valid == handoff_beat && (!handoff_beat || int'($signed(itp_wrap)) == wrap_value));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ##1 itp_wrap_valid == $past(
+      handoff_beat
+  ) && (!$past(
+      handoff_beat
+  ) || int'($signed(
+      itp_wrap
+  )) == $past(
+      wrap_value
+  )));
 
   // The adjustment: none on an idle, start or held beat, the jump on the
   // hand-off, and otherwise the loop result saturated to an eighth sample
@@ -257,23 +271,24 @@ module ous_itp_chk #(
 
   a_adj_idle :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      !steer || lad_hold |-> nco_adj_use == '0);
+      !steer || lad_hold |-> adj_use == '0);
 
   a_adjust_source :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      inputs_known && nco_adj_use != '0 |-> handoff_now || loop_now);
+      inputs_known && adj_use != '0 |-> handoff_now || loop_now);
 
   a_jump_used :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      handoff_beat |-> adj_value == longint'($signed(jump_now)));
+      handoff_beat |-> adj_value == longint'($signed(
+      jump_now
+  )));
 
   a_loop_adj :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       inputs_known && nco_apply |-> adj_value == loop_sat);
 
   a_handoff_active :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      handoff_now |-> steer && !lad_hold);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) handoff_now |-> steer && !lad_hold);
 
   // Step loaded on a start, frozen under hold (coast) and on beats that are
   // not active, and always in range
@@ -296,11 +311,14 @@ module ous_itp_chk #(
   // update, and takes the estimate on the hand-off
   a_step_source :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      inputs_known && !start && !handoff_now && !loop_now |=> $stable(itp_step));
+      inputs_known && !start && !handoff_now && !loop_now |=> $stable(
+      itp_step
+  ));
 
   a_step_handoff :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      handoff_beat |=> itp_step == $past(estimate_now));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) handoff_beat |=> itp_step == $past(
+      estimate_now
+  ));
 
   // Tracking reference and limit: S_0 follows the loads of S, and the limit
   // is captured with the start beat
@@ -311,17 +329,26 @@ module ous_itp_chk #(
 
   a_ref_handoff :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      handoff_beat |=> nco_ref_step == $past(estimate_now));
+      handoff_beat |=> nco_ref_step == $past(
+      estimate_now
+  ));
 
   a_ref_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      inputs_known && !start && !handoff_beat |=> $stable(nco_ref_step) && $stable(nco_limit) &&
-      $stable(nco_limit_en));
+      inputs_known && !start && !handoff_beat |=> $stable(
+      nco_ref_step
+  ) && $stable(
+      nco_limit
+  ) && $stable(
+      nco_limit_en
+  ));
 
   a_limit_capture :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      start |=> nco_limit == $past(cfg_freq_lim[OUS_ZF_FLIM_LSB+:OUS_ZF_FLIM_W]) &&
-      nco_limit_en == $past(cfg_freq_lim[OUS_ZF_FLIM_EN]));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |=> nco_limit == $past(
+      cfg_freq_lim[OUS_ZF_FLIM_LSB+:OUS_ZF_FLIM_W]
+  ) && nco_limit_en == $past(
+      cfg_freq_lim[OUS_ZF_FLIM_EN]
+  ));
 
   // Loop update of the step: the limit around S_0, then the legal range
   longint x_value;
@@ -331,10 +358,10 @@ module ous_itp_chk #(
   longint ref_high;
 
   always_comb begin
-    x_value = longint'(itp_step) + longint'($signed(nco_dstep));
-    ref_low = longint'(nco_ref_step) - longint'(nco_limit);
+    x_value  = longint'(itp_step) + longint'($signed(nco_dstep));
+    ref_low  = longint'(nco_ref_step) - longint'(nco_limit);
     ref_high = longint'(nco_ref_step) + longint'(nco_limit);
-    y_value = x_value;
+    y_value  = x_value;
     if (nco_limit_en && y_value < ref_low) y_value = ref_low;
     if (nco_limit_en && y_value > ref_high) y_value = ref_high;
     s_value = y_value;
@@ -348,8 +375,9 @@ module ous_itp_chk #(
   ));
 
   a_loop_flags :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      nco_apply |=> itp_freq_lim == $past(y_value != x_value) && itp_step_sat == $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) nco_apply |=> itp_freq_lim == $past(
+      y_value != x_value
+  ) && itp_step_sat == $past(
       s_value != y_value
   ));
 
@@ -368,16 +396,24 @@ module ous_itp_chk #(
   // Epoch: one step on a start beat and on the beat after the hand-off
   a_epoch_steps :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      inputs_known |=> nco_epoch == OUS_EPOCH_W'($past(nco_epoch) + $past(start) + $past(handoff_prev)));
+      inputs_known |=> nco_epoch == OUS_EPOCH_W'($past(
+      nco_epoch
+  ) + $past(
+      start
+  ) + $past(
+      handoff_prev
+  )));
 
   // Start phase for acquisition: the phase of the start beat, held
   a_start_phase :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      start |=> nco_start_phase == $past(nco_phase));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) start |=> nco_start_phase == $past(
+      nco_phase
+  ));
 
   a_start_phase_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      inputs_known && !start |=> $stable(nco_start_phase));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) inputs_known && !start |=> $stable(
+      nco_start_phase
+  ));
 
   c_extra_instant :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) count > wraps);
@@ -460,8 +496,8 @@ bind ous_itp ous_itp_chk #(
     .nco_epoch      (u_nco.itp_epoch_s1),
     .nco_start_phase(itp_start_phase),
     .nco_phase      (u_nco.itp_phase),
-    .nco_step_use   (u_nco.itp_step_use),
-    .nco_adj_use    (u_nco.itp_adj_use),
+    .nco_zone_step  (u_nco.itp_zone_step),
+    .nco_adj_base   (u_nco.itp_adj_base),
     .nco_apply      (u_nco.itp_apply),
     .nco_dstep      (u_nco.itp_loop_dstep),
     .nco_ref_step   (u_nco.itp_ref_step),

@@ -5,7 +5,7 @@
 // harness runs unchanged on a version of the NCO with more ports.
 module nco_formal (
     input logic       clk,
-    input logic [3:0] lad_sf,
+    input logic [7:0] lad_sf,
     input logic       lad_hold
 );
 

@@ -189,3 +189,4 @@ localparam integer OUS_ZF_JEQ_W = 10;
 localparam integer OUS_ZF_FLIM_LSB = 0;
 localparam integer OUS_ZF_FLIM_W = 16;
 localparam integer OUS_ZF_FLIM_EN = 16;
+localparam integer OUS_ZF_FLIM_FIELD_W = OUS_ZF_FLIM_EN + 1;

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ous_itp.v
+rtl/ous_prefix_add.v
 rtl/ous_nco.v
 rtl/ous_itp_seq.v
 rtl/ous_itp_lane_dec.v

@@ -4,7 +4,7 @@ ITP_DIR := dv/unit/itp
 ITP_BUILD := $(BUILD)/itp
 ITP_FILES := $(ITP_DIR)/itp.f
 ITP_TOP := tb_ous_itp
-ITP_RTL := rtl/ous_itp.v rtl/ous_nco.v rtl/ous_itp_seq.v rtl/ous_itp_lane_dec.v \
+ITP_RTL := rtl/ous_itp.v rtl/ous_prefix_add.v rtl/ous_nco.v rtl/ous_itp_seq.v rtl/ous_itp_lane_dec.v \
 	rtl/ous_itp_bank.v rtl/ous_farrow.v rtl/ous_itp_mu_table.v
 
 # test:seed pairs, the second list from a random register state

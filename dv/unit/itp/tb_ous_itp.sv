@@ -17,7 +17,7 @@ module tb_ous_itp #(
   logic lad_hold = 1'b0;
   logic [23:0] cfg_step = '0;
   logic [31:0] cfg_acq_mode = '0;
-  logic [31:0] cfg_freq_lim = '0;
+  logic [16:0] cfg_freq_lim = '0;
   logic [READERS*9-1:0] cfg_offset = '0;
   logic tl_loop_valid = 1'b0;
   logic [25:0] tl_loop_adj = '0;
@@ -347,7 +347,7 @@ module tb_ous_itp #(
     lad_hold = b.hold;
     cfg_step = 24'(b.cfg_step);
     cfg_acq_mode = b.cfg_acq;
-    cfg_freq_lim = b.cfg_limit;
+    cfg_freq_lim = b.cfg_limit[16:0];
   endtask
 
   // Compare the slot bus with the model
