@@ -829,6 +829,7 @@ jump, step load, epoch advance     NCO cycle t + 27
 ACQ_FAIL set in STATUS             end of t + 26 (``irq`` from t + 28)
 readback registers written         end of t + 26, for a failure on the end
                                    beat ``e`` at the end of e + 26
+``m`` of a hand-off in ACQ_STEP     end of t + 28, from the NCO's register
 bad flag of the sector             with the end beat at ous_pck, e + 35
 ================================== ==========================================
 

@@ -311,6 +311,9 @@ STATUS.FREQ_LIM     loop update of active ADC beat ``b``   ``b + 29``
 NCO_STEP            zone step loaded by the start beat, or ``r + 29`` or
                     loop update of active ADC beat ``b``   ``b + 29``
 STATUS.HOLD         hold on active ADC beat ``b``          ``b + 4``
+ACQ_STEP, ACQ_PHASE acquisition decided on beat ``t``      ``t + 27``
+ACQ_MAG             (below)
+ACQ_STEP [30:29]    hand-off on beat ``t``                 ``t + 29``
 STATUS.COPY_DONE    copy ends                              ``s + 34``
 SEQ_STATUS [3:0],   copy ends                              ``s + 34``
 [4], [5]
@@ -372,9 +375,10 @@ ACQ_STEP  [23:0]  estimated step ``S_a``, 2.22, when the estimate was valid
           [30:29] ``m`` of the hand-off, two's complement (+1: a preamble
                   baud got no sample, -1: one got two). After the
                   hand-off, the baud with index ``i`` is sample ``i - m``
-                  of the sector's stream, counted from 0. Written at the
-                  end of ``t + 27``, one cycle after the other fields
-                  (read new from ``t + 28``), and 0 without a hand-off
+                  of the sector's stream, counted from 0. It reaches the
+                  register file from a register in the NCO, two cycles
+                  after the other fields (register timing), and is 0
+                  without a hand-off
 ACQ_PHASE [31:0]  jump ``J`` in 2^-22 sample, signed, when the estimate was
                   valid and the beat was ``s + 8`` or later (the value
                   applied on a hand-off, before the NCO reduces it modulo

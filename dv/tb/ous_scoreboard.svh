@@ -44,6 +44,8 @@ class ous_scoreboard;
   int sat_events;
   int freq_lim_events;
   bit [OUS_AS_WRAP_W-1:0] acq_wrap;
+  bit [OUS_AS_WRAP_W-1:0] acq_wrap_next;
+  bit acq_wrap_due;
   int acq_events;
   int acq_fail_events;
   int slot_histogram[8];
@@ -139,6 +141,7 @@ class ous_scoreboard;
     sat_events = 0;
     freq_lim_events = 0;
     acq_wrap = '0;
+    acq_wrap_due = 1'b0;
     acq_events = 0;
     acq_fail_events = 0;
     foreach (slot_histogram[i]) slot_histogram[i] = 0;
@@ -297,13 +300,15 @@ class ous_scoreboard;
       else cov_acq_outcome = 0;
       cg_acq.sample();
     end
-    // ACQ_STEP takes the hand-off's m a cycle after its other fields, and
-    // keeps the last one until then
+    // ACQ_STEP takes the hand-off's m two cycles after its other fields,
+    // from the NCO's register, and keeps the last one until then
     if (dp.ev_acq_write) ctl.acq_step[OUS_AS_WRAP_LSB+:OUS_AS_WRAP_W] = acq_wrap;
-    if (dp.ev_acq_wrap_write) begin
-      acq_wrap = OUS_AS_WRAP_W'(dp.ev_acq_wrap);
+    if (acq_wrap_due) begin
+      acq_wrap = acq_wrap_next;
       ctl.acq_step[OUS_AS_WRAP_LSB+:OUS_AS_WRAP_W] = acq_wrap;
     end
+    acq_wrap_due  = dp.ev_acq_wrap_write;
+    acq_wrap_next = OUS_AS_WRAP_W'(dp.ev_acq_wrap);
     if (dp.ev_step_sat) begin
       sat_events++;
       ctl.schedule(LAT_STEP, ctl.EV_STATUS, OUS_ST_STEP_SAT);
@@ -399,6 +404,7 @@ class ous_scoreboard;
     check_outputs = 1'b1;
     ctl.reset_cycle(s, check_outputs);
     acq_wrap = '0;
+    acq_wrap_due = 1'b0;
     bus_sector = ctl.rises;
     pck.reset();
     dp.reset();

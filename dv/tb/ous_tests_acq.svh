@@ -640,13 +640,18 @@
   // A phase error of exactly half a baud: the jump is +S_a/2. Each sector
   // follows a reset, so the NCO idles at phase 0 and the start phase is
   // known before the zone is written; the reference phase is then set so
-  // that the planned error is exactly 0x8000.
+  // that the planned error is exactly 0x8000. The sector at a step of 3.5,
+  // whose jump wraps, runs three times with ACQ_STEP read back to back from
+  // a different cycle, so that reads land on both sides of the cycle in
+  // which m reaches it.
   task t_acq_half();
     ous_zone_cfg cfg;
     ous_acq_sector plan;
     ous_acq_sector r;
-    bit [23:0] steps[3];
-    real offsets[3];
+    bit [23:0] steps[5];
+    real offsets[5];
+    int read_from[5];
+    bit reading;
     bit [47:0] made[$];
     bit [31:0] v;
     longint start_phase;
@@ -657,9 +662,11 @@
     int beats;
     int record;
     int held_back;
+    int index;
     longint next_first;
-    steps = '{STEP_333, STEP_125, STEP_350};
-    offsets = '{0.47, -0.52, 0.2};
+    steps = '{STEP_333, STEP_125, STEP_350, STEP_350, STEP_350};
+    offsets = '{0.47, -0.52, 0.2, 0.2, 0.2};
+    read_from = '{-1, -1, 0, 1, 2};
     beats = 90;
     lead = 6;
     foreach (steps[s]) begin
@@ -690,8 +697,8 @@
       plan = offline_acquisition(cfg, made, 0, lead, beats);
       expect_equal(plan.phase_error, -32768, "planned phase error");
 
-      install_zone(s, cfg);
-      env.select_zone(s);
+      install_zone(s % 3, cfg);
+      env.select_zone(s % 3);
       env.adc.queue.delete();
       env.align();
       acq_start_beat = env.sb.dp.cycle_count + 1 + lead;
@@ -700,8 +707,17 @@
       foreach (made[m]) env.adc.queue.push_back(made[m]);
       record = env.sb.dp.acq.sectors.size();
       held_back = 0;
+      reading = 1'b1;
       fork
-        env.gate_after(lead, beats);
+        begin
+          env.gate_after(lead, beats);
+          env.cycles(40);
+          reading = 1'b0;
+        end
+        if (read_from[s] >= 0) begin
+          env.cycles(read_from[s]);
+          while (reading) env.regs.read(OUS_REG_ACQ_STEP, v);
+        end
         begin
           // The hand-off beat whose jump wraps modulo the step
           repeat (beats + 40) begin
@@ -723,8 +739,15 @@
       expect_equal(longint'($signed(v)), r.jump, "ACQ_PHASE for half a baud");
       $display("MEASURE acq half: step %06h, jump %0d for estimate %06h, %0d wrapped jumps",
                steps[s], r.jump, r.step_estimate, held_back);
-      if (steps[s] == STEP_350) expect_true(held_back > 0, "the half-baud jump did not wrap at step 3.5");
+      if (steps[s] == STEP_350) begin
+        expect_true(held_back > 0, "the half-baud jump did not wrap at step 3.5");
+        env.regs.read(OUS_REG_ACQ_STEP, v);
+        expect_true(v[OUS_AS_WRAP_LSB+:OUS_AS_WRAP_W] != '0, "ACQ_STEP without the m of a wrapped jump");
+      end
     end
+    index = env.sb.ctl.volatile_index(OUS_REG_ACQ_STEP);
+    $display("MEASURE acq half: ACQ_STEP read %0d times in the cycle before a change, %0d in the first cycle after it",
+             env.sb.ctl.last_reads[index], env.sb.ctl.first_reads[index]);
   endtask
 
   // Windows of 1 to 63 blocks of 4 bauds with lags of 1 to 15, so that every
