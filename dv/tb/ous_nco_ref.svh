@@ -1,5 +1,8 @@
 // Open-loop NCO for baud counts
 
+// Margin the open-loop reference keeps its phase below 8 - T, 2^-6 sample
+localparam longint OUS_PHASE_GUARD = 64'h10000;
+
 class ous_nco_ref;
   localparam longint EIGHT = longint'(8) << OUS_FRAC_W;
 

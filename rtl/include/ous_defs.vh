@@ -47,7 +47,6 @@ localparam integer OUS_MU_W = 6;
 localparam [23:0] OUS_STEP_MIN = 24'h4A4925;
 localparam [23:0] OUS_STEP_MAX = 24'hF00000;
 localparam [23:0] OUS_STEP_RESET = 24'h800000;
-localparam [25:0] OUS_PHASE_GUARD = 26'h0010000;
 localparam integer OUS_EPOCH_W = 4;
 
 // Farrow
