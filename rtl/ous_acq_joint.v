@@ -1,8 +1,8 @@
-// Stage J of acquisition with two readers. Each group sum of the two readers
-// is combined through the joint taps' response at a quarter turn per baud,
-// H_0 S(0) + H_1 S(1), and leaves one cycle later with the beat's flags.
-// The response is kept as radix-4 Booth digits, loaded on every beat outside
-// a sector and held from the start beat on.
+// Stage J of acquisition with two readers. We combine the group sums of
+// both readers through the joint taps' response at a quarter turn per baud,
+// H_0 S(0) + H_1 S(1), one cycle behind the beat's flags. The response is
+// loaded as Booth digits on every beat outside a sector and held from the
+// start beat on.
 module ous_acq_joint (
     clk,
     rst_n,
@@ -35,14 +35,18 @@ module ous_acq_joint (
   localparam integer GW = OUS_ACQ_PROD_W + 3;
   localparam integer GROUPS = 3;
   localparam integer SUM_BUS_W = GROUPS * READERS * GW;
-  localparam integer RESP_W = OUS_TAP_W + 2;
+  localparam integer RESP_W = OUS_JEQ_TAP_W + 2;
   localparam integer CG_W = GW + RESP_W + 1;
-  localparam integer RESPONSES = 6;
+  localparam integer TAPS = READERS * OUS_JEQ_TAPS;
+  localparam integer CENTER = OUS_JEQ_TAPS / 2;
+  localparam integer WORD_W = 32;
+  localparam integer PARTS = 3;
+  localparam integer RESPONSES = PARTS * READERS;
   localparam integer DIGITS = RESP_W / 2;
   localparam integer DIGIT_W = 3 * DIGITS;
   localparam integer TERMS = 4;
   localparam integer ROWS = TERMS * (DIGITS + 1);
-  localparam integer JEQ_BITS = 5 * 32;
+  localparam integer JEQ_BITS = OUS_JEQ_TAPS * WORD_W;
 
   input wire clk;
   input wire rst_n;
@@ -71,8 +75,7 @@ module ous_acq_joint (
   integer r;
 
   // The capture lock keeps the staging steady from the rise, so the value
-  // loaded before the start beat is the one staged at the rise. Holding it
-  // from the start beat on means the products never wait on a start select.
+  // loaded before the start beat is the one staged at the rise.
   wire jt_start = dm_sf[OUS_SF_START] & ~dm_sf[OUS_SF_ZERR];
   wire jt_stop = dm_sf[OUS_SF_END];
   reg jt_open_q;
@@ -88,32 +91,33 @@ module ous_acq_joint (
     end
   end
 
-  // tap[5 r + m + 2] is tap m of reader r
-  wire signed [RESP_W-1:0] jt_tap[0:9];
+  // Taps, reader by reader
+  wire signed [RESP_W-1:0] jt_tap[0:TAPS-1];
   wire [RESP_W-1:0] jt_resp_cfg[0:RESPONSES-1];
   reg [DIGIT_W-1:0] jt_resp_digits_q[0:RESPONSES-1];
 
   generate
-    for (tap_index = 0; tap_index < 10; tap_index = tap_index + 1) begin : g_tap
-      localparam integer LSB = 32 * (tap_index % 5) + 16 * (tap_index / 5);
+    for (tap_index = 0; tap_index < TAPS; tap_index = tap_index + 1) begin : g_tap
+      localparam integer LSB = WORD_W * (tap_index % OUS_JEQ_TAPS) +
+          ((tap_index < OUS_JEQ_TAPS) ? OUS_ZF_JEQ0_LSB : OUS_ZF_JEQ1_LSB);
       assign jt_tap[tap_index] = {
-        {(RESP_W - OUS_TAP_W) {cfg_jeq[LSB+OUS_TAP_W-1]}}, cfg_jeq[LSB+:OUS_TAP_W]
+        {(RESP_W - OUS_JEQ_TAP_W) {cfg_jeq[LSB+OUS_JEQ_TAP_W-1]}}, cfg_jeq[LSB+:OUS_JEQ_TAP_W]
       };
     end
 
-    // Real part, imaginary part and its negation for each reader
-    for (tap_index = 0; tap_index < 2; tap_index = tap_index + 1) begin : g_resp
-      wire signed [RESP_W-1:0] re = jt_tap[5*tap_index+2] - jt_tap[5*tap_index] -
-          jt_tap[5*tap_index+4];
-      wire signed [RESP_W-1:0] im = jt_tap[5*tap_index+1] - jt_tap[5*tap_index+3];
+    // Real part, imaginary part and its negation
+    for (tap_index = 0; tap_index < READERS; tap_index = tap_index + 1) begin : g_resp
+      localparam integer MID = OUS_JEQ_TAPS * tap_index + CENTER;
+      wire signed [RESP_W-1:0] re = jt_tap[MID] - jt_tap[MID-2] - jt_tap[MID+2];
+      wire signed [RESP_W-1:0] im = jt_tap[MID-1] - jt_tap[MID+1];
 
-      assign jt_resp_cfg[3*tap_index]   = re;
-      assign jt_resp_cfg[3*tap_index+1] = im;
-      assign jt_resp_cfg[3*tap_index+2] = -im;
+      assign jt_resp_cfg[PARTS*tap_index]   = re;
+      assign jt_resp_cfg[PARTS*tap_index+1] = im;
+      assign jt_resp_cfg[PARTS*tap_index+2] = -im;
     end
   endgenerate
 
-  // Kept as Booth digits, so the products start from registers
+  // Response digits
   wire [DIGIT_W-1:0] jt_resp_digits[0:RESPONSES-1];
 
   generate
@@ -139,7 +143,7 @@ module ous_acq_joint (
     end
   end
 
-  // Beat flags, one cycle behind like the sums
+  // Beat flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       jt_sf <= {OUS_SF_W{1'b0}};
@@ -156,9 +160,9 @@ module ous_acq_joint (
     end
   end
 
-  // Both parts of each group. Every Booth row of the four products of a
-  // part goes into one carry-save tree ending in a prefix add, because four
-  // multipliers with ripple adds after them do not fit in the cycle.
+  // Both parts of each group. The Booth rows of all four products of a part
+  // share one carry-save tree and one prefix add, because four multipliers
+  // with an add after each do not fit in the cycle.
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
       wire [GW-1:0] i0 = dm_sum_i[GW*group+:GW];
@@ -176,7 +180,7 @@ module ous_acq_joint (
 
         // I: re0 i0 - im0 q0 + re1 i1 - im1 q1, Q: re0 q0 + im0 i0 + re1 q1 + im1 i1
         for (term = 0; term < TERMS; term = term + 1) begin : g_term
-          localparam integer RESP = 3 * (term / 2) + ((term % 2 == 0) ? 0 : (part == 0) ? 2 : 1);
+          localparam integer RESP = PARTS * (term / 2) + ((term % 2 == 0) ? 0 : (part == 0) ? 2 : 1);
           wire [  GW-1:0] sample = (part == 0) ? samples_i[term*GW+:GW] : samples_q[term*GW+:GW];
           wire [CG_W-1:0] once = {{(CG_W - GW) {sample[GW-1]}}, sample};
           wire [CG_W-1:0] twice = once << 1;
@@ -212,7 +216,9 @@ module ous_acq_joint (
             .a       (pair[0+:CG_W]),
             .b       (pair[CG_W+:CG_W]),
             .subtract(1'b0),
-            .sum     (total_next)
+            .sum     (total_next),
+            .carry   (),
+            .sign    ()
         );
 
         always @(posedge clk) begin
