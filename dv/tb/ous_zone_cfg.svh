@@ -36,6 +36,9 @@ class ous_zone_cfg;
   bit [15:0] freq_limit;
   bit freq_limit_on;
 
+  // Equalizer design of a readback zone, null for a transparent one
+  ous_eq_design channel;
+
   constraint c_step {step inside {[OUS_STEP_MIN : 24'hD55555]};}
 
   localparam int FreqLimitWord = 26;
@@ -48,6 +51,7 @@ class ous_zone_cfg;
   // Samples pass unchanged: unit gain, main tap 0.5 at m = 0, slicer on
   // the sign, and the loop never closes
   function void transparent(bit [23:0] s);
+    channel = null;
     step = s;
     rstep = reciprocal(s);
     gain_ref = 8'd32;
@@ -109,7 +113,7 @@ class ous_zone_cfg;
     acq_lag = 4'(lag);
     acq_deadline = 16'(deadline);
     acq_dmin = 16'(dmin);
-    acq_ref = reference_phase();
+    acq_ref = (channel != null) ? preamble_reference() : reference_phase();
   endfunction
 
   // A zone for the Lorentzian channel at the step's nominal rate, loop
@@ -130,6 +134,7 @@ class ous_zone_cfg;
     ous_eq_design d;
     d = design_for($rtoi(real'(s) / 4194.304 + 0.5), int'(pw50_centi));
     transparent(s);
+    channel = d;
     dc_loop = 1'b1;
     gain_loop = 1'b0;
     gain_ref = 8'd38;
@@ -163,6 +168,81 @@ class ous_zone_cfg;
     turns = 0.5 + 2.0 / 3.14159265358979 * $atan2(-real'(g1), real'(g0) - real'(g2));
     turns = turns - $floor(turns);
     return 16'($rtoi($floor(turns * 65536.0 + 0.5)) % 65536);
+  endfunction
+
+  // REF of a readback zone by the datapath specification: the equalized
+  // preamble's phase at a true instant, less the demodulator's mean offset,
+  // plus half a step of mu, in 2^-16 quarter turn
+  function bit [15:0] preamble_reference();
+    real turns;
+    turns = preamble_phase() - demodulator_offset() + 1.0 / (128.0 * real'(step) / 4194304.0);
+    turns = turns - $floor(turns);
+    return 16'($rtoi($floor(turns * 65536.0 + 0.5)) % 65536);
+  endfunction
+
+  // Phase of the preamble's fundamental, a quarter of the baud rate, at a
+  // true instant: the Lorentzian bit response, the equalizer and its delay
+  function real preamble_phase();
+    real pi;
+    real pw50;
+    real f0;
+    real eq_re;
+    real eq_im;
+    real angle;
+    real dipulse_re;
+    real dipulse_im;
+    real re;
+    real im;
+    real turn_re;
+    real turn_im;
+    pi = 3.14159265358979;
+    pw50 = channel.pw50_t * channel.osr;
+    f0 = 1.0 / (4.0 * channel.osr);
+    eq_re = 0.0;
+    eq_im = 0.0;
+    foreach (taps[m]) begin
+      angle  = -2.0 * pi * f0 * real'(m);
+      eq_re += real'(taps[m]) * $cos(angle);
+      eq_im += real'(taps[m]) * $sin(angle);
+    end
+    // 1 - e^(-j 2 pi f0 T) of the dibit; the Lorentzian's spectrum is real
+    angle = 2.0 * pi * f0 * channel.osr;
+    dipulse_re = 1.0 - $cos(angle);
+    dipulse_im = $sin(angle);
+    re = dipulse_re * eq_re - dipulse_im * eq_im;
+    im = dipulse_re * eq_im + dipulse_im * eq_re;
+    angle = 2.0 * pi * f0 * channel.delay;
+    turn_re = re * $cos(angle) - im * $sin(angle);
+    turn_im = re * $sin(angle) + im * $cos(angle);
+    angle = 0.5 + 2.0 / pi * $atan2(turn_im, turn_re);
+    return angle - $floor(angle);
+  endfunction
+
+  // Mean angle of the demodulator's table against the exact position over
+  // the window, in quarter turns
+  function real demodulator_offset();
+    int lb;
+    longint blocks;
+    longint span;
+    longint count;
+    longint position;
+    longint v;
+    real sum;
+    int samples;
+    lb = ((acq_block > 2) ? 2 : int'(acq_block)) + 2;
+    blocks = (longint'(acq_window) >> lb) << lb;
+    span = blocks + longint'(acq_settle);
+    count = span * (longint'(1) << 24) / ((rstep == 0) ? 1 : longint'(rstep)) + 2;
+    sum = 0.0;
+    samples = 0;
+    for (longint x = 0; x < count; x++) begin
+      position = x * longint'(rstep);
+      v = (position >>> 24) - longint'(acq_settle);
+      if (v < 0 || v >= blocks) continue;
+      sum += 0.5 - real'(position & ((longint'(1) << 18) - 1)) / real'(longint'(1) << 18);
+      samples++;
+    end
+    return (samples > 0) ? sum / real'(samples) / 64.0 : 0.0;
   endfunction
 
   // round(2^46 / S), the baud per sample that acquisition counts with
