@@ -180,8 +180,10 @@ Weaknesses
   angle and reading a 65-entry table at whole steps would remove the need,
   but the datapath specification, the RTL and the SV model have not been
   changed.
-- The top-level testbench still programs REF from the target. Only the
-  target harness computes it as the datapath specification now gives it.
+- The transparent zones of the top-level acquisition tests take REF from
+  their target, because their synthetic preambles have no channel response
+  to compute it from. Readback zones take it from the equalized preamble,
+  as the datapath specification gives it.
 - The acquisition unit adds about 35,000 cells (``make synth``), so
   ``ous_1r`` is near 100,000 cells against the rough 50,000 of the
   architecture. The lane positions, the lag history and the beat line are
@@ -195,25 +197,12 @@ Weaknesses
   the zones below OSR 1.94. The harness shortens the window to 96 bauds
   in those zones, which widens their acquisition bounds. The other zones
   keep 112 bauds.
-- The NCO writes its own carry and sign trees (``carry_out`` and
-  ``sign_of`` in ``ous_nco``), which repeat the prefix tree of
-  ``ous_prefix_add``. It also works out some carries and signs again beside
-  the adders that produce them, registers the hand-off's jump candidates in
-  every cycle although only a hand-off beat reads them, and keeps an
-  adjustment with the beat length added back for its checker alone. These
-  were written for the one-cycle recurrence and have not been folded into
-  the shared adder or trimmed, and no synthesis run has shown whether the
-  duplicates are needed for timing.
-- The Booth recoding of the two-reader acquisition stage
-  (``ous_acq_joint``) is a copy of the one in ``ous_jeq``. A fix to one
-  must be made in both.
-- ``OUS_PHASE_GUARD`` is left in the include file for the testbench's
-  open-loop reference alone, and the NCO takes the whole 32-bit zone word
-  FREQ_LIM though it reads 17 bits of it.
-- ACQ_STEP [30:29] is written from the NCO's cycle of the hand-off beat
-  without a register between the NCO and the register file, so that path
-  crosses the hierarchy from the NCO's last select. The layout times it
-  (``make pnr``).
+- The NCO now takes its instant carries, candidate sums and signs from
+  the shared prefix adder instead of its own carry and sign trees and
+  carry-select adds, and the pending closes of the packer keep their zones
+  in a queue of 255 entries. Neither has been through synthesis or layout
+  yet, so the slack of the one-cycle NCO recurrence and the size of the
+  queue are not known (``make synth``, ``make pnr``).
 - The ous_2r target harness writes the channel's reader offsets into the
   zone exactly and designs the joint taps from the known reader amplitudes.
   Nothing in the block estimates them, so the figures assume software

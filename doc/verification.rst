@@ -116,8 +116,9 @@ Test suites
 ==================== ============================== =================================================
 make target          what runs                      checks
 ==================== ============================== =================================================
-``test-top``         50 top-level runs of ous_1r    every stream beat, register read and status bit
-                     on fixed seeds, two of them    against the models, with the bound checkers on
+``test-top``         51 top-level runs of ous_1r    every stream beat, TDEST included, register
+                     on fixed seeds, two of them    read and status bit against the models, with
+                                                    the bound checkers on
                      from a random register state
 ``test-top-vlt``     the same runs under Verilator  as above, with coverage
 ``test-top-2r-vlt``  the runs of ``test-top-2r``    as above
@@ -130,8 +131,8 @@ make target          what runs                      checks
                                                     against an independent model
 ``test-pck``         22 unit runs of ous_pck        every stream beat and event against an
                                                     independent model
-``test-top-2r``      29 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
-                     its own tests, 16 ous_1r
+``test-top-2r``      30 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
+                     its own tests, 17 ous_1r
                      tests and one run from a
                      random register state
 ``test-top-2r-full`` 43 runs of ous_2r: those of    as above (not in CI)
@@ -309,6 +310,10 @@ long_stall     a stall longer than the FIFO across several sectors
 close_hole     a long sector that starts behind pending closes and outlives them:
                it must close empty and bad, with no beat after the closes clear
 close_lost     one-cycle read gates under a long stall, pending closes up to 255
+tdest_zones    sectors in three zones back to back, zone-error rises with other
+               zones, and select changes under the gate, first behind a stalled
+               stream so that closes of several zones wait, then with the stream
+               moving; every sector's TDEST against the zone driven at its rise
 reset_mid      reset alone in mid-traffic, then an APB access and a read gate in
                the first cycle after reset
 random_init    a start from a random register state, control outputs checked from
@@ -359,7 +364,9 @@ acq_half       a phase error of exactly half a baud at OSR 3.33 and 1.25, and at
                a step of 3.5 where the jump is so late that the next beat starts
                a step earlier, m = -1 (the reference phase and settle are chosen
                from a planning run of the model): the jump is +S_a/2, also in
-               ACQ_PHASE
+               ACQ_PHASE. The step-3.5 sector runs three times with ACQ_STEP
+               read back to back from a different cycle, so that m is read in
+               the cycle before it arrives and in the first cycle after
 acq_none       no preamble: failure on the magnitude, ACQ_FAIL, bad TLAST, ``irq``,
                no jump, the NCO keeps the zone step
 acq_short      sectors of 1, 12 and 27 beats end before the hand-off: the failure
