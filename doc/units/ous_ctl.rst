@@ -146,9 +146,10 @@ at 16 bits. NCO_STEP reads ``itp_step`` directly.
 
 ACQ_STEP, ACQ_PHASE and ACQ_MAG are written from ``acq_rb_*`` at the end
 of cycle ``t + 26``, with ACQ_STEP [30:29] cleared. The hand-off's ``m``
-reaches the unit from the NCO in the next cycle (``itp_wrap`` with
-``itp_wrap_valid``) and is written to [30:29] at its end, so a read that
-completes in ``t + 28`` sees it. A failure leaves the field at 0.
+leaves the NCO from a register two cycles later (``itp_wrap`` with
+``itp_wrap_valid``) and is written to [30:29] at the end of that cycle, so
+a read that completes in ``t + 29`` sees it. A failure leaves the field at
+0.
 
 The staging copy always moves all 32 words of a zone, so zone word 26
 (FREQ_LIM) reaches the datapath like every other field. The NCO takes the

@@ -96,9 +96,10 @@ The moved instant lies at ``8 + V``, in lane 6 or 7 because
 instant when ``L <= 5``, or when ``L = 6`` and ``V >= -1`` (the sign of
 ``V + 1``), and never when ``n_0 = 7``. Its lane and mu are bits [24:16]
 of ``V_(n_0)``, as for a loop adjustment. ``m`` rides with the beat
-(``itp_wrap_s1``) to the baud index, and leaves the unit in the NCO cycle
-on ``itp_wrap`` with ``itp_wrap_valid``, so that the register file can
-write it to ACQ_STEP at the end of that cycle.
+(``itp_wrap_s1``) to the baud index, and leaves the unit from the same
+register on ``itp_wrap`` with ``itp_wrap_valid``, a cycle after the NCO
+cycle, so that no path runs from the NCO's last select into the register
+file.
 
 The hand-off adds 27 carry-save levels beside the 7 of the loop, so the
 phase register has a large fan-out. The worst NCO path is the pick of the

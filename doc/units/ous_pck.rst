@@ -74,6 +74,13 @@ A close writes TUSER[8] as the sector's bad flag, which is the OR of zone
 error, sync miss, acquisition failure, any dropped beat of the sector and
 the close being deferred. Pending closes are empty beats with the bad flag.
 
+Every beat carries the zone of its sector from the flags on ``sm_sf`` into
+the FIFO word, and TDEST reads it from there. A deferred close has left the
+pipeline by the time it is written, so its zone waits in a queue beside the
+pending count, 255 entries in an ``ous_ram_1r1w`` wrapper, written with the
+count's increment and read a cycle ahead, as the FIFO reads its head. A
+zone written to the entry being read is caught by a bypass register.
+
 Events
 ------
 

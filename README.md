@@ -5,7 +5,8 @@ one beat of 8 ADC samples every 333 MHz cycle from a reader sampled at a
 fixed 2.667 GS/s, equalizes it at the ADC rate, acquires the phase and
 frequency of the preamble, finds the baud instants with an NCO and
 interpolated timing recovery, slices the interpolated samples, and delivers
-equalized baud samples with tentative decisions on an AXI4-Stream port. A
+equalized baud samples with tentative decisions on an AXI4-Stream port,
+with the sector's zone as TDEST. A
 sync-mark stamp gives the baud index and the NCO phase of the mark in
 1/64-sample steps. It ships as `ous_1r` for one reader and `ous_2r` for two
 readers that share one NCO and are combined by a joint equalizer.
