@@ -131,8 +131,8 @@ make target          what runs                      checks
                                                     against an independent model
 ``test-pck``         22 unit runs of ous_pck        every stream beat and event against an
                                                     independent model
-``test-top-2r``      30 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
-                     its own tests, 17 ous_1r
+``test-top-2r``      29 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
+                     its own tests, 16 ous_1r
                      tests and one run from a
                      random register state
 ``test-top-2r-full`` 43 runs of ous_2r: those of    as above (not in CI)
