@@ -274,34 +274,34 @@ module ous_pck (
   // Zones of the pending closes. The queue head is read a cycle ahead, as
   // in the FIFO, and a zone written to the address being read is caught by
   // a bypass register.
-  reg [PEND_W-1:0] pck_zq_wr_ptr_q;
-  reg [PEND_W-1:0] pck_zq_rd_ptr_q;
-  reg pck_zq_bypass_q;
-  reg [OUS_ZONE_W-1:0] pck_zq_bypass_zone_q;
-  wire [OUS_ZONE_W-1:0] pck_zq_ram_zone;
-  wire [PEND_W-1:0] pck_zq_rd_addr = pck_pend_write ? pck_zq_rd_ptr_q + PEND_ONE : pck_zq_rd_ptr_q;
-  wire pck_zq_bypass_hit = pck_pend_add && (pck_zq_wr_ptr_q == pck_zq_rd_addr);
-  wire [OUS_ZONE_W-1:0] pck_pend_zone = pck_zq_bypass_q ? pck_zq_bypass_zone_q : pck_zq_ram_zone;
+  reg [PEND_W-1:0] pck_queue_wr_ptr_q;
+  reg [PEND_W-1:0] pck_queue_rd_ptr_q;
+  reg pck_queue_bypass_q;
+  reg [OUS_ZONE_W-1:0] pck_queue_bypass_zone_q;
+  wire [OUS_ZONE_W-1:0] pck_queue_ram_zone;
+  wire [PEND_W-1:0] pck_queue_rd_addr = pck_pend_write ? pck_queue_rd_ptr_q + PEND_ONE : pck_queue_rd_ptr_q;
+  wire pck_queue_bypass_hit = pck_pend_add && (pck_queue_wr_ptr_q == pck_queue_rd_addr);
+  wire [OUS_ZONE_W-1:0] pck_pend_zone = pck_queue_bypass_q ? pck_queue_bypass_zone_q : pck_queue_ram_zone;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pck_zq_wr_ptr_q <= {PEND_W{1'b0}};
-      pck_zq_rd_ptr_q <= {PEND_W{1'b0}};
-      pck_zq_bypass_q <= 1'b0;
+      pck_queue_wr_ptr_q <= {PEND_W{1'b0}};
+      pck_queue_rd_ptr_q <= {PEND_W{1'b0}};
+      pck_queue_bypass_q <= 1'b0;
     end else begin
-      pck_zq_bypass_q <= pck_zq_bypass_hit;
+      pck_queue_bypass_q <= pck_queue_bypass_hit;
       if (pck_pend_add) begin
-        pck_zq_wr_ptr_q <= pck_zq_wr_ptr_q + PEND_ONE;
+        pck_queue_wr_ptr_q <= pck_queue_wr_ptr_q + PEND_ONE;
       end
       if (pck_pend_write) begin
-        pck_zq_rd_ptr_q <= pck_zq_rd_ptr_q + PEND_ONE;
+        pck_queue_rd_ptr_q <= pck_queue_rd_ptr_q + PEND_ONE;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (pck_zq_bypass_hit) begin
-      pck_zq_bypass_zone_q <= pck_zone_s1;
+    if (pck_queue_bypass_hit) begin
+      pck_queue_bypass_zone_q <= pck_zone_s1;
     end
   end
 
@@ -312,11 +312,11 @@ module ous_pck (
   ) u_zone_ram (
       .clk    (clk),
       .wr_en  (pck_pend_add),
-      .wr_addr(pck_zq_wr_ptr_q),
+      .wr_addr(pck_queue_wr_ptr_q),
       .wr_data(pck_zone_s1),
       .rd_en  (1'b1),
-      .rd_addr(pck_zq_rd_addr),
-      .rd_data(pck_zq_ram_zone)
+      .rd_addr(pck_queue_rd_addr),
+      .rd_data(pck_queue_ram_zone)
   );
 
   // FIFO write: a pending close, a due beat or a close. The side field
