@@ -38,6 +38,7 @@ axis_tdata       out   64     lane i sample in bits [8i+7:8i]
 axis_tuser       out   9      bit i: tentative bit of lane i; bit 8: bad
 axis_tkeep       out   8      lanes holding samples
 axis_tlast       out   1      last beat of a sector
+axis_tdest       out   4      zone of the sector
 irq              out   1      interrupt, level, active high
 ================ ===== ====== ===============================================
 
@@ -90,6 +91,17 @@ r is the number of samples left (0 to 7). A sector whose sample count is a
 multiple of 8 is therefore closed by a beat with TKEEP 0. Lanes outside TKEEP carry 0 in TDATA and TUSER.
 TUSER[8] is the bad flag, meaningful on the TLAST beat and 0 elsewhere.
 
+TDEST is the ``zone_sel`` sampled in the rise cycle of the sector, and
+every beat of the sector carries it, the TLAST beat included. For a good
+sector this is the zone whose fields the sector ran on. A zone-error
+sector carries the zone that was selected at its rise, although no field
+of that zone was used. A later change of ``zone_sel`` while the gate is
+high does not reach TDEST. A detector that follows the block can
+therefore pick its per-zone settings from TDEST alone. For example, a
+sector started with ``zone_sel`` at 5, during which ``zone_sel`` moves to
+2, delivers every beat with TDEST 5, and the next rise, if the zone is
+staged by then, starts a sector with TDEST 2.
+
 The output FIFO holds 64 beats. When a beat is due and the FIFO is full the
 beat is dropped, OVERFLOW is set, and the rest of the sector is dropped and
 marked bad. A beat that is due while an earlier close is still pending is
@@ -110,7 +122,7 @@ synchronizer, so the logic leaves reset on the second rising edge after
   a register, so it also stays low in the first cycle after that edge. An
   access started in the first cycle after ``rst_n`` rises waits and then
   completes normally;
-- ``axis_tvalid`` is low, ``axis_tlast`` and ``irq`` are low;
+- ``axis_tvalid`` is low, and ``axis_tlast``, ``axis_tdest`` and ``irq`` are low;
 - the read gate is ignored.
 
 Reset clears every register below to its reset value, empties the FIFO,
@@ -299,6 +311,9 @@ STATUS.FREQ_LIM     loop update of active ADC beat ``b``   ``b + 29``
 NCO_STEP            zone step loaded by the start beat, or ``r + 29`` or
                     loop update of active ADC beat ``b``   ``b + 29``
 STATUS.HOLD         hold on active ADC beat ``b``          ``b + 4``
+ACQ_STEP, ACQ_PHASE acquisition decided on beat ``t``      ``t + 27``
+ACQ_MAG             (below)
+ACQ_STEP [30:29]    hand-off on beat ``t``                 ``t + 29``
 STATUS.COPY_DONE    copy ends                              ``s + 34``
 SEQ_STATUS [3:0],   copy ends                              ``s + 34``
 [4], [5]
@@ -360,9 +375,10 @@ ACQ_STEP  [23:0]  estimated step ``S_a``, 2.22, when the estimate was valid
           [30:29] ``m`` of the hand-off, two's complement (+1: a preamble
                   baud got no sample, -1: one got two). After the
                   hand-off, the baud with index ``i`` is sample ``i - m``
-                  of the sector's stream, counted from 0. Written at the
-                  end of ``t + 27``, one cycle after the other fields
-                  (read new from ``t + 28``), and 0 without a hand-off
+                  of the sector's stream, counted from 0. It reaches the
+                  register file from a register in the NCO, two cycles
+                  after the other fields (register timing), and is 0
+                  without a hand-off
 ACQ_PHASE [31:0]  jump ``J`` in 2^-22 sample, signed, when the estimate was
                   valid and the beat was ``s + 8`` or later (the value
                   applied on a hand-off, before the NCO reduces it modulo

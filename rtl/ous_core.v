@@ -31,6 +31,7 @@ module ous_core #(
     output wire [           8:0] axis_tuser,
     output wire [           7:0] axis_tkeep,
     output wire                  axis_tlast,
+    output wire [           3:0] axis_tdest,
     output wire                  irq
 );
 
@@ -295,8 +296,9 @@ module ous_core #(
   wire lad_hold = lad_out[LAD_W-1];
 
   ous_lad #(
-      .WIDTH(LAD_W),
-      .DEPTH(OUS_LAD_DEPTH)
+      .WIDTH (LAD_W),
+      .DEPTH (OUS_LAD_DEPTH),
+      .CTRL_W(OUS_SF_W + 1)
   ) u_lad (
       .clk    (clk),
       .rst_n  (core_rst_n),
@@ -334,7 +336,7 @@ module ous_core #(
       .lad_sf         (lad_sf),
       .lad_hold       (lad_hold),
       .cfg_step       (zone_step[OUS_STEP_W-1:0]),
-      .cfg_freq_lim   (zone_freq_lim),
+      .cfg_freq_lim   (zone_freq_lim[OUS_ZF_FLIM_FIELD_W-1:0]),
       .cfg_acq_mode   (zone_acq_mode),
       .cfg_offset     (zone_offsets),
       .tl_loop_valid  (tl_loop_valid),
@@ -531,6 +533,7 @@ module ous_core #(
       .axis_tuser       (axis_tuser),
       .axis_tkeep       (axis_tkeep),
       .axis_tlast       (axis_tlast),
+      .axis_tdest       (axis_tdest),
       .pck_tlast_written(pck_tlast_written),
       .pck_overflow     (pck_overflow),
       .pck_close_lost   (pck_close_lost),
