@@ -109,14 +109,16 @@ Murphi models of the protocol      Not written. The block's main job is not a
 Weaknesses
 ----------
 
-- The 60 ps clock uncertainty of the constraints counts for hold as well
-  as setup, so the layouts of ``make pnr`` carry 31,880 (``ous_1r``) and
-  52,219 (``ous_2r``) hold buffers, about a fifth of their standard cells.
-  The hold repair during clock tree synthesis stops at the flow's buffer
-  limit, and the repair after global routing finishes the job. A smaller
-  hold uncertainty of its own, without the jitter share, would save most
-  of these cells. It has not been set, because the margin that skew and
-  extraction error need at the fast corner has not been measured.
+- The layouts of ``make pnr`` carry 31,880 (``ous_1r``) and 52,219
+  (``ous_2r``) hold buffers, about a fifth of their standard cells, because
+  the 60 ps clock uncertainty counted for hold as well as setup. The hold
+  repair during clock tree synthesis stopped at the flow's buffer limit,
+  and the repair after global routing finished the job. Hold now has 20 ps
+  of its own for skew and extraction error, without the jitter share. The
+  20 ps is an allowance, since the margin that skew and extraction error
+  need at the fast corner has not been measured, and ``make pnr`` has not
+  been run with it, so the hold figures of the timing page are still those
+  of 60 ps.
 - Readback sectors of the top-level tests place bit 0 on an NCO instant,
   as the target harness did before it started sectors at a random phase.
   Their sync-mark counts therefore do not show how often a sector at a

@@ -6,8 +6,8 @@ The figures on this page come from one run of ``make synth`` on the
 full-size designs of both tops, on the design with the NCO that places
 every adjustment within its beat, the frequency limit and the shared
 prefix adder, with the constraints of ``syn/ous.sdc`` that layout uses
-(minimum and maximum delays on every port, 60 ps of clock uncertainty, data
-pins only before placement). The run leaves its reports in
+(minimum and maximum delays on every port, 60 ps of clock uncertainty for
+setup, data pins only before placement). The run leaves its reports in
 ``synth/ous_1r`` and ``synth/ous_2r`` under the build folder. No endpoint
 of either top has negative slack.
 
@@ -268,9 +268,19 @@ step, the sign-off included, times them.
 
 Hold is the tight side, at the fast corner. The clock tree takes about
 250 ps to reach a register there (400 ps at the slow corner), against 50 ps
-of minimum input delay, and the 60 ps clock uncertainty counts for hold as
-well as setup. So short register-to-register paths need added delay, and
-the flow adds 31,880 hold buffers to ``ous_1r`` and 52,219 to ``ous_2r``.
+of minimum input delay. Short register-to-register paths therefore need
+added delay. With 60 ps of clock uncertainty for hold as well as setup,
+the flow added 31,880 hold buffers to ``ous_1r`` and 52,219 to ``ous_2r``,
+about a fifth of their standard cells, and the table above is from those
+layouts.
+
+The constraints now give hold an uncertainty of its own, 20 ps, for clock
+skew and the error of the extracted wires. Setup keeps 60 ps, which also
+covers the clock's cycle-to-cycle jitter. A hold check launches and
+captures on the same clock edge, so that jitter does not enter it. The
+20 ps is an allowance, not a measured figure, and ``make pnr`` has not been
+run with it yet, so the hold buffer counts and the hold slacks above are
+those of the earlier constraints.
 The fast-corner hold slack of ``ous_2r`` is the thinnest figure of the
 layout (+0.4 ps). The repair aims at 10 ps of hold slack on the estimated wires
 (``HOLD_SLACK_MARGIN``), because the extracted wires of the routed design

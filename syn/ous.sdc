@@ -14,7 +14,11 @@ set in_min 50
 set out_min 50
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 60 [get_clocks clk]
+# Setup keeps 60 ps for cycle-to-cycle jitter, skew and extraction error.
+# Hold launches and captures on the same edge, where the jitter cancels, so
+# it keeps 20 ps for skew and the error of the extracted wires alone.
+set_clock_uncertainty -setup 60 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -max $in_max -clock clk $inputs
