@@ -139,7 +139,7 @@ include dv/macro/macro.mk
 CI_TARGETS += test-top-macro test-top-macro-2r
 test: test-top-macro test-top-macro-2r
 
-# Gate-level simulation of the synthesized ous_1r, outside CI
+# Gate-level simulation of the synthesized tops, outside CI
 include dv/gate/gate.mk
 
 # Soft detector

@@ -77,11 +77,10 @@ Checks not run
 ================================== ============================================
 check                              reason
 ================================== ============================================
-gate-level test of a routed        ``make gate`` runs the synthesized netlist
-netlist and of ous_2r              of ous_1r only, with zero delays and no
+gate-level test of a routed        ``make gate`` runs the synthesized netlists
+netlist                            of both tops, with zero delays and no
                                    timing checks. The routed netlists are
                                    proved equal to the RTL by ``make pnr`` but
-                                   not simulated, and the netlist of ous_2r is
                                    not simulated.
 bounded proofs                     The packer's size and drain tasks of
                                    ``make formal`` are bounded at 14 and 16

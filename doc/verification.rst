@@ -237,49 +237,59 @@ all 7 with the SRAM.
 Gate-level simulation
 ---------------------
 
-``make gate`` (not in CI) simulates the ``ous_1r`` netlist of synthesis
-(``build/synth/ous_1r/ous_1r.v``), which it synthesizes as ``make synth``
-does when the netlist is missing or older than the RTL. The netlist runs
-with the platform's RVT cell models and the macro models above, with zero
-delays and without timing checks, and every net starts unknown. It runs:
+``make gate`` (not in CI) simulates the netlists of synthesis of both tops
+(``build/synth/ous_1r/ous_1r.v`` and ``build/synth/ous_2r/ous_2r.v``), and
+synthesizes each as ``make synth`` does when it is missing or older than
+the RTL or the constraints. The netlists run with the platform's RVT cell
+models and the macro models above, with zero delays and without timing
+checks, and every net starts unknown. Each top runs:
 
-- the top-level tests ``long_stall`` (seed 12), which writes the FIFO full,
-  and ``backpressure`` (seed 11), with the whole testbench and scoreboard;
+- top-level tests with the whole testbench and scoreboard: on ``ous_1r``
+  ``long_stall`` (seed 12), which writes the FIFO full, and
+  ``backpressure`` (seed 11), and on ``ous_2r`` ``random_2r`` (seed 47),
+  random sectors with reader offsets, amplitudes and joint taps of their
+  own and random backpressure;
 - a reset bench (dv/gate/ous_gate_reset_tb.sv) that holds every input known
   and ``rst_n`` unknown for four cycles, asserts reset for eight, releases
   it, starts an ID read in the first cycle after release, and then idles
-  for 200 cycles.
+  for 200 cycles. On ``ous_2r`` (``OUS_GATE_2R``) the second reader gets
+  the inverted samples of the first.
 
-The bound checkers read the RTL's internal signals, so the gate file list
-(dv/gate/gate_tb.f) leaves them out. The rest of the testbench sees only
-the ports of ``ous_1r``. Its ``$assertoff`` and ``$asserton`` on the DUT
-find no assertion in the netlist, and its own checks of unknown values
-(TVALID always, the beat while TVALID is high, PREADY and ``irq`` in reset,
-PRDATA on a read) apply as they do on the RTL. The reset bench checks at
-every falling clock edge from the first cycle of reset that TVALID, TLAST,
-TKEEP, PREADY, PSLVERR and ``irq`` are known, that TVALID, TLAST, PREADY
-and ``irq`` are low while ``rst_n`` is low, and that the ID read returns
-the ID value without PSLVERR.
+The bound checkers read the RTL's internal signals, so the gate file lists
+(dv/gate/gate_tb.f and gate_tb_2r.f) leave them out. The rest of the
+testbench sees only the ports of the top. Its ``$assertoff`` and
+``$asserton`` on the DUT find no assertion in the netlist, and its own
+checks of unknown values (TVALID always, the beat while TVALID is high,
+PREADY and ``irq`` in reset, PRDATA on a read) apply as they do on the RTL.
+The reset bench checks at every falling clock edge from the first cycle of
+reset that TVALID, TLAST, TKEEP, PREADY, PSLVERR and ``irq`` are known,
+that TVALID, TLAST, PREADY and ``irq`` are low while ``rst_n`` is low, and
+that the ID read returns the ID value without PSLVERR.
 
 A run passes only if the simulator exits with 0 and prints the run's PASS
-line and no ERROR or FAIL line. A netlist without the ``ous_1r`` module,
-or a missing group of cell models, fails the target.
+line and no ERROR or FAIL line. A netlist without its top module, or a
+missing group of cell models, fails the target. ``GATE_TOPS=ous_1r`` runs
+one top alone.
 
-=========== ================================================ =========
-make target result                                           time
-=========== ================================================ =========
-``gate``    3 passed (long_stall, backpressure, reset bench) 87 s
-=========== ================================================ =========
+=========== ============================================== ============
+make target result                                         time
+=========== ============================================== ============
+``gate``    5 passed: ``ous_1r`` long_stall, backpressure, 3 min 50 s
+            reset bench; ``ous_2r`` random_2r, reset bench
+=========== ============================================== ============
 
-Synthesis took about a minute of the 87 s. With the netlist in place the
-three runs took 21 to 35 s.
+That run synthesized ``ous_1r`` (2 min), and the netlist of ``ous_2r``
+was in place from a synthesis of 2 min 20 s. The runs took 7 to 55 s each
+on the loaded machine, ``long_stall`` the longest and ``random_2r`` 17 s.
 
-Three faults were put into a copy of the netlist by hand to see that the
-runs catch them. One data bit of the register file tied high failed
-``backpressure``. Its write enable tied high, so that it writes every
-cycle, passed ``backpressure`` but failed ``long_stall``, which is why the
-full FIFO is in the set. The reset pin of the FIFO's valid register tied
-inactive failed the reset bench.
+Faults were put into copies of the netlists by hand to see that the runs
+catch them. On ``ous_1r``, one data bit of the register file tied high
+failed ``backpressure``. Its write enable tied high, so that it writes
+every cycle, passed ``backpressure`` but failed ``long_stall``, which is
+why the full FIFO is in the set. The reset pin of the FIFO's valid
+register tied inactive failed the reset bench. On ``ous_2r`` the first data
+bit of the register file tied high failed ``random_2r``, and the same reset
+pin tied inactive failed both the reset bench and ``random_2r``.
 
 Top-level tests
 ---------------

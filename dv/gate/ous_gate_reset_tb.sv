@@ -1,4 +1,4 @@
-// Control outputs of ous_1r from an unknown state through reset
+// Control outputs of a netlist from an unknown state through reset
 
 module ous_gate_reset_tb;
   `include "ous_regs.vh"
@@ -33,6 +33,33 @@ module ous_gate_reset_tb;
 
   always #1.5 clk = ~clk;
 
+`ifdef OUS_GATE_2R
+  ous_2r dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .adc0_data  (adc_data),
+      .adc1_data  (~adc_data),
+      .rd_gate    (rd_gate),
+      .zone_sel   (zone_sel),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_pprot  (apb_pprot),
+      .apb_pready (apb_pready),
+      .apb_prdata (apb_prdata),
+      .apb_pslverr(apb_pslverr),
+      .axis_tvalid(axis_tvalid),
+      .axis_tready(axis_tready),
+      .axis_tdata (axis_tdata),
+      .axis_tuser (axis_tuser),
+      .axis_tkeep (axis_tkeep),
+      .axis_tlast (axis_tlast),
+      .irq        (irq)
+  );
+`else
   ous_1r dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -57,6 +84,7 @@ module ous_gate_reset_tb;
       .axis_tlast (axis_tlast),
       .irq        (irq)
   );
+`endif
 
   int unsigned seed = 1;
   int waited;

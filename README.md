@@ -98,7 +98,7 @@ Single targets include `make lint`, `make elab`, `make test-top`,
 `make test-pck`, `make test-model`, `make formal`, `make targets`,
 `make targets-2r`, `make coverage` and `make mutants`. Outside CI:
 `make synth` (both tops), `make pnr` (layout and equivalence of both tops),
-`make gate` (gate-level runs of `ous_1r`), `make targets-full` and
+`make gate` (gate-level runs of both tops), `make targets-full` and
 `make targets-2r-full` (2,000 sectors each), `make targets-lms`,
 `make study-bias`, `make study-slips`, `make study-bounds`,
 `make study-loop`, `make study-ppm` and `make study-wordlength`.
@@ -110,7 +110,7 @@ Single targets include `make lint`, `make elab`, `make test-top`,
 | synthesis at 3.0 ns, ASAP7 slow corner | no negative slack on either top; `ous_1r` 112,592 cells, worst +6 ps; `ous_2r` 215,154 cells, worst +64 ps | `make synth` |
 | layout of both tops, whole | every net routed (170,397 and 323,736); no router DRC violation; no negative setup or hold slack at the slow (WC) or fast (BC) corner: worst setup +383 ps and +422 ps at WC, worst hold +6.0 ps and +0.4 ps at BC | `make pnr` |
 | routed netlists against the RTL | proved equal on both tops, macros at their pins | `make pnr` |
-| gate-level runs of the synthesized `ous_1r` | two top-level tests pass, and every control output is known when reset ends from X | `make gate` |
+| gate-level runs of the synthesized tops | two top-level tests of `ous_1r` and one of `ous_2r` pass, and on both every control output is known when reset ends from X | `make gate` |
 | interpolator output to NCO, NCO to NCO | 5 and 9 cycles (`ous_1r`), 8 and 12 (`ous_2r`), measured at the top level | `make test-top`, `make test-top-2r` (`loop_latency`) |
 | NCO placement rule | every loop adjustment and hand-off jump takes full effect by the end of the beat after it, and each baud's instant equals the model's, at steps 8/7 (clamped), 65/56, 8/6, 8/5, 2, 8/3 and 3.75 | `make test-top` (`nco_steps`, `nco_handoff`), `make test-itp` |
 | RTL against the Python copy of the datapath | bit-exact in every sector of both tops, acquisition registers and baud instants included: 2,000 of 2,000 (`ous_1r`) and 2,000 of 2,000 (`ous_2r`, acquisition in front) | `make targets-full`, `make targets-2r-full TGT2_BYPASS=0` |
