@@ -717,7 +717,7 @@ still fails, since its status is not PASS. Run as a bounded check with
 ABC's BMC to depth 60 and without the invariants, the same copy fails the
 staging property itself at step 41, when the copy under the lock rewrites
 the word the solver picked.
-=======
+
 Coverage
 --------
 
