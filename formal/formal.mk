@@ -31,3 +31,26 @@ formal:
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+# ous_ctl alone under random pins, as the zone-bank and staging proofs leave
+# them, with that proof's bound checker. The top-level tests never write
+# the zone of a running sector, which the bank proof's first property needs.
+TWIN_CTL_FILES := formal/twins/ctl_twin.f
+TWIN_CTL_BUILD := $(BUILD)/twin_ctl
+TWIN_CTL_SEEDS ?= 1 2 3
+
+.PHONY: twin-ctl
+twin-ctl:
+	@mkdir -p $(TWIN_CTL_BUILD)
+	@pass=0; fail=0; \
+	for seed in $(TWIN_CTL_SEEDS); do \
+	  log=$(TWIN_CTL_BUILD)/ctl_twin-$$seed.log; \
+	  if $(call sim_run,$(TWIN_CTL_FILES),ous_ctl_twin_tb,$$seed,+SEED=$$seed) >$$log 2>&1 && \
+	     grep -q "^PASS ctl_twin seed $$seed" $$log; then \
+	    pass=$$((pass + 1)); echo "pass ctl_twin seed $$seed"; \
+	  else \
+	    fail=$$((fail + 1)); echo "FAIL ctl_twin seed $$seed ($$log)"; \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
