@@ -86,12 +86,11 @@ bounded proofs                     The packer's size and drain tasks of
                                    ``make formal`` are bounded at 14 and 16
                                    cycles. Every other proof there holds for
                                    every depth.
-checkers of the proofs on faults   ``ous_nco_coast_chk``,
-                                   ``ous_ctl_stage_chk`` and
-                                   ``ous_pck_fifo_chk`` pass in the top-level
-                                   tests, but no planted fault has been run
-                                   against them in simulation. Their proofs
-                                   were run against planted faults.
+planted faults of the proofs in     ``make formal-twins`` runs the planted
+CI                                 faults against the proofs and their bound
+                                   checkers outside CI, because it builds a
+                                   copy of the repository for each fault and
+                                   takes about 5 minutes.
 pulses in the routed-netlist       ``make pnr`` proves each routed netlist
 proof                              equal to its RTL with the checker's control
                                    rule off, so the proof does not look for
@@ -118,6 +117,13 @@ Weaknesses
   need at the fast corner has not been measured, and ``make pnr`` has not
   been run with it, so the hold figures of the timing page are still those
   of 60 ps.
+- No top-level test writes the zone table of a zone while a sector of
+  that zone runs, so ``a_sector_bank`` of ``ous_ctl_stage_chk`` cannot fail
+  there. With bus writes planted to go to the live bank, every run of
+  ``make test-top`` fails through other checks, but not through that
+  assertion. Only ``make twin-ctl``, which drives ``ous_ctl`` alone with
+  random pins, shows the fault to it. A top-level test that rewrites the
+  shadow bank of the running zone in mid-sector would close the gap.
 - Readback sectors of the top-level tests place bit 0 on an NCO instant,
   as the target harness did before it started sectors at a random phase.
   Their sync-mark counts therefore do not show how often a sector at a

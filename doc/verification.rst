@@ -150,6 +150,13 @@ make target          what runs                      checks
                      packer's tasks among them      any other status fails
 ``formal-pck``       the packer's tasks alone       order (unbounded), frame, size and drain
                                                     (bounded, see the packer note)
+``formal-twins``     each planted fault of the      the proof must fail and one of its
+                     proofs in a copy: the proof,   checker's assertions must fail, while every
+                     then simulation runs with the  run passes on an unchanged copy (not in CI)
+                     proof's bound checker
+``twin-ctl``         ous_ctl alone under random     no assertion of the zone-bank and staging
+                     pins, seeds 1 to 3             checker fails, and every case that the
+                                                    proof's faults need is reached
 ``targets``          48 seeded sectors with         samples, decisions, baud instants and the
                      acquisition in front           acquisition registers bit-exact against the
                                                     Python datapath; requirement targets against
@@ -697,7 +704,7 @@ Planted faults
 ~~~~~~~~~~~~~~
 
 Each proof was run on a scratch copy of the RTL with one planted fault.
-None of these copies is in the repository.
+These faults are now kept in a table of their own (below).
 
 ============= ================================================= =================================
 proof         fault                                             result
@@ -717,6 +724,80 @@ still fails, since its status is not PASS. Run as a bounded check with
 ABC's BMC to depth 60 and without the invariants, the same copy fails the
 staging property itself at step 41, when the copy under the lock rewrites
 the word the solver picked.
+
+Planted faults against the bound checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The faults are kept in formal/twins.tsv as the old and new text of one
+place in the RTL. ``make formal-twins`` (scripts/formal_twins.py, not in
+CI) plants each row in a copy of the repository, runs the row's proof
+there, and then the row's simulation runs, in which the proof's bound
+checker is bound. A row passes when the proof fails or stays undecided
+and at least one of that checker's assertions fails. A proof that errs,
+times out or leaves no status fails the row. Every set of runs is first run on
+an unchanged copy, where it must pass with no assertion failing. The first
+six rows are the faults of the table above, planted again from their
+descriptions because the earlier copies were not kept. The last four add a
+fault for each of the packer's tasks apart from the cover task, since no
+fault of those had been recorded. The checker assertions of the packer's
+tasks are those that the packer note lists.
+
+============= =========== ================================ ============ ====================================
+row           proof       fault                            proof        checker assertions that failed
+============= =========== ================================ ============ ====================================
+nco_hold      nco         a loop update applies on a beat  FAIL, step 3 ``a_coast_step`` in hold, lms_hold
+                          with hold
+bank_live     ctl_bank    bus writes go to the live bank   FAIL,        ``a_sector_bank`` in twin-ctl only
+                                                           step 39
+bank_copy     ctl_bank    an access completes while a      FAIL, step 2 ``a_copy_no_write`` in conflicts,
+                          copy runs                                     copy_edges and twin-ctl,
+                                                                        ``a_copy_bank`` in conflicts and
+                                                                        twin-ctl
+stage_lock    ctl_stage   a copy may start under the       UNKNOWN      ``a_stage_steady`` in conflicts,
+                          capture lock                                  seq_stress (3 seeds) and twin-ctl
+fifo_full     fifo        a due beat is written into a     FAIL, step 8 ``a_no_overflow``, ``a_count`` in
+                          full FIFO                                     long_stall and the packer's
+                                                                        overflow and backpressure
+fifo_bypass   fifo        the FIFO's head bypass is        FAIL, step 5 ``a_order`` in backpressure and the
+                          removed                                       packer's random and backpressure
+pck_hole      pck order   a drop no longer drops the rest  FAIL,        ``a_drop_rest`` in the packer's
+                          of its sector                    step 12      backpressure, pending and hole
+pck_residue   pck frame   the residue outlives the end     FAIL, step 6 ``a_pack_order``,
+                          beat                                          ``a_stream_order`` in all four
+pck_count     pck size    the sample count of a sector     FAIL, step 6 ``a_close_bauds`` in all four
+                          runs on across its start
+pck_pending   pck drain   a pending close is never         FAIL, step 8 ``a_tlast_from_close``,
+                          counted down                                  ``a_drain``, ``a_close_account``
+                                                                        in backpressure, pending and hole
+============= =========== ================================ ============ ====================================
+
+The runs of the first four rows are top-level tests on their fixed seeds
+(nco_hold also runs acq_hold and acq_asperity, bank_live also random),
+and the ctl rows add ``make twin-ctl`` (below). The packer's rows run
+random, backpressure, pending and hole of ``make test-pck``, and the FIFO
+rows add one top-level test. In the last run every row passed, in 5
+minutes with two simulations at a time (``make formal-twins``). Each
+faulted copy also failed the scoreboard and other checkers, which the
+table leaves out. The proofs failed at the recorded steps, apart from the
+full-FIFO fault, whose line was chosen again. Its PDR counterexample had 8
+steps in this run and 9 in another, against the recorded 6.
+
+The live-bank fault made every run of ``make test-top`` fail, through
+the scoreboard and ``a_apb_shadow_bank`` of ``ous_ctl_chk``, but
+``a_sector_bank`` failed in none of them. No top-level test writes the
+zone table of a zone while a sector of that zone runs, and only such a
+write shows the fault to that assertion. ``make twin-ctl`` reaches it.
+It runs ``ous_ctl`` alone (formal/twins/ous_ctl_twin_tb.sv) with
+``ous_ctl_stage_chk`` bound, and drives the pins that the bank and
+staging proofs leave free at random in every cycle: APB, mostly with
+zone-table words and ZONE_COMMIT of zones 0 and 1, the zone select among
+those zones, and the status inputs, with the read gate in random runs.
+Both banks of the two zones are written first, so that the staging never
+holds an unknown word. A seed fails unless its 40,000 cycles reached sector
+starts, copies, writes to the zone of a running sector, accesses during a
+copy and lock cycles after a sector has ended. On the RTL seeds 1 to 3
+pass, each with about 170 starts, 330 copies and 200 writes to the zone of
+a running sector.
 
 Coverage
 --------

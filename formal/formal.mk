@@ -32,6 +32,13 @@ formal:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
+# Each planted fault of formal/twins.tsv in a copy of the repository, run
+# against its proof and against the bound checker that states the proof's
+# property in simulation, outside CI: make formal-twins IDS=nco_hold
+.PHONY: formal-twins
+formal-twins:
+	@python3 scripts/formal_twins.py $(if $(IDS),--ids $(IDS))
+
 # ous_ctl alone under random pins, as the zone-bank and staging proofs leave
 # them, with that proof's bound checker. The top-level tests never write
 # the zone of a running sector, which the bank proof's first property needs.

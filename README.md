@@ -98,7 +98,8 @@ Single targets include `make lint`, `make elab`, `make test-top`,
 `make test-pck`, `make test-model`, `make formal`, `make targets`,
 `make targets-2r`, `make coverage` and `make mutants`. Outside CI:
 `make synth` (both tops), `make pnr` (layout and equivalence of both tops),
-`make gate` (gate-level runs of both tops), `make targets-full` and
+`make gate` (gate-level runs of both tops), `make formal-twins` (planted
+faults against the proofs and their checkers), `make targets-full` and
 `make targets-2r-full` (2,000 sectors each), `make targets-lms`,
 `make study-bias`, `make study-slips`, `make study-bounds`,
 `make study-loop`, `make study-ppm` and `make study-wordlength`.
@@ -125,6 +126,7 @@ Single targets include `make lint`, `make elab`, `make test-top`,
 | frequency limit at 2,000 ppm of the step, first 500 sectors | slips 427 without it, 413 with it | `make targets-full TGT_FULL_SECTORS=500 TGT_FLIM=2000` |
 | RTL line and branch coverage points | 99.1% and 97.7% (`ous_1r`), 99.0% and 98.0% (`ous_2r`), every cover point of the test plan hit | `make coverage` |
 | proofs | 9 of 9 pass: the packer's 5 tasks, the coast invariant, the zone banks, the staging and the output FIFO | `make formal` |
+| planted faults of the proofs | 10 of 10: each proof fails on its fault, and so does one of its bound checker's assertions in simulation (for bus writes to the live bank only in `make twin-ctl`, not in the top-level tests) | `make formal-twins` |
 | mutants | 30 rows: 23 killed, 5 proved equivalent, 2 waived as equivalent at the ports | `make mutants` |
 | CI | 619 checks passed in 7.5 minutes on 8 cores, from a clean clone | `make ci` |
 
