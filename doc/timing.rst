@@ -272,7 +272,12 @@ of minimum input delay. Short register-to-register paths therefore need
 added delay. With 60 ps of clock uncertainty for hold as well as setup,
 the flow added 31,880 hold buffers to ``ous_1r`` and 52,219 to ``ous_2r``,
 about a fifth of their standard cells, and the table above is from those
-layouts.
+layouts. The fast-corner hold slack of ``ous_2r`` is the thinnest figure of the
+layout (+0.4 ps). The repair aims at 10 ps of hold slack on the estimated wires
+(``HOLD_SLACK_MARGIN``), because the extracted wires of the routed design
+can take some of it back. Our first ``ous_2r`` layout, with the repair
+aimed at 0 ps, missed hold at the fast corner by 0.1 ps (from
+``u_tl.tl_target_q[27]`` to ``u_tl.u_ted.tl_target_s1[27]``).
 
 The constraints now give hold an uncertainty of its own, 20 ps, for clock
 skew and the error of the extracted wires. Setup keeps 60 ps, which also
@@ -281,9 +286,3 @@ captures on the same clock edge, so that jitter does not enter it. The
 20 ps is an allowance, not a measured figure, and ``make pnr`` has not been
 run with it yet, so the hold buffer counts and the hold slacks above are
 those of the earlier constraints.
-The fast-corner hold slack of ``ous_2r`` is the thinnest figure of the
-layout (+0.4 ps). The repair aims at 10 ps of hold slack on the estimated wires
-(``HOLD_SLACK_MARGIN``), because the extracted wires of the routed design
-can take some of it back. Our first ``ous_2r`` layout, with the repair
-aimed at 0 ps, missed hold at the fast corner by 0.1 ps (from
-``u_tl.tl_target_q[27]`` to ``u_tl.u_ted.tl_target_s1[27]``).
