@@ -775,7 +775,7 @@ The runs of the first four rows are top-level tests on their fixed seeds
 (nco_hold also runs acq_hold and acq_asperity, bank_live also random),
 and the ctl rows add ``make twin-ctl`` (below). The packer's rows run
 random, backpressure, pending and hole of ``make test-pck``, and the FIFO
-rows add one top-level test. In the last run every row passed, in 5
+rows add one top-level test. In the last run every row passed, in about 5
 minutes with two simulations at a time (``make formal-twins``). Each
 faulted copy also failed the scoreboard and other checkers, which the
 table leaves out. The proofs failed at the recorded steps, apart from the
