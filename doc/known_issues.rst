@@ -86,22 +86,20 @@ Checks not run
 ================================== ============================================
 check                              reason
 ================================== ============================================
-gate-level test of a routed        ``make gate`` runs the synthesized netlist
-netlist and of ous_2r              of ous_1r only, with zero delays and no
+gate-level test of a routed        ``make gate`` runs the synthesized netlists
+netlist                            of both tops, with zero delays and no
                                    timing checks. The routed netlists are
                                    proved equal to the RTL by ``make pnr`` but
-                                   not simulated, and the netlist of ous_2r is
                                    not simulated.
 bounded proofs                     The packer's size and drain tasks of
                                    ``make formal`` are bounded at 14 and 16
                                    cycles. Every other proof there holds for
                                    every depth.
-checkers of the proofs on faults   ``ous_nco_coast_chk``,
-                                   ``ous_ctl_stage_chk`` and
-                                   ``ous_pck_fifo_chk`` pass in the top-level
-                                   tests, but no planted fault has been run
-                                   against them in simulation. Their proofs
-                                   were run against planted faults.
+planted faults of the proofs in     ``make formal-twins`` runs the planted
+CI                                 faults against the proofs and their bound
+                                   checkers outside CI, because it builds a
+                                   copy of the repository for each fault and
+                                   takes about 5 minutes.
 pulses in the routed-netlist       ``make pnr`` proves each routed netlist
 proof                              equal to its RTL with the checker's control
                                    rule off, so the proof does not look for
@@ -118,14 +116,23 @@ Murphi models of the protocol      Not written. The block's main job is not a
 Weaknesses
 ----------
 
-- The 60 ps clock uncertainty of the constraints counts for hold as well
-  as setup, so the layouts of ``make pnr`` carry 31,880 (``ous_1r``) and
-  52,219 (``ous_2r``) hold buffers, about a fifth of their standard cells.
-  The hold repair during clock tree synthesis stops at the flow's buffer
-  limit, and the repair after global routing finishes the job. A smaller
-  hold uncertainty of its own, without the jitter share, would save most
-  of these cells. It has not been set, because the margin that skew and
-  extraction error need at the fast corner has not been measured.
+- The layouts of ``make pnr`` carry 31,880 (``ous_1r``) and 52,219
+  (``ous_2r``) hold buffers, about a fifth of their standard cells, because
+  the 60 ps clock uncertainty counted for hold as well as setup. The hold
+  repair during clock tree synthesis stopped at the flow's buffer limit,
+  and the repair after global routing finished the job. Hold now has 20 ps
+  of its own for skew and extraction error, without the jitter share. The
+  20 ps is an allowance, since the margin that skew and extraction error
+  need at the fast corner has not been measured, and ``make pnr`` has not
+  been run with it, so the hold figures of the timing page are still those
+  of 60 ps.
+- No top-level test writes the zone table of a zone while a sector of
+  that zone runs, so ``a_sector_bank`` of ``ous_ctl_stage_chk`` cannot fail
+  there. With bus writes planted to go to the live bank, every run of
+  ``make test-top`` fails through other checks, but not through that
+  assertion. Only ``make twin-ctl``, which drives ``ous_ctl`` alone with
+  random pins, shows the fault to it. A top-level test that rewrites the
+  shadow bank of the running zone in mid-sector would close the gap.
 - Readback sectors of the top-level tests place bit 0 on an NCO instant,
   as the target harness did before it started sectors at a random phase.
   Their sync-mark counts therefore do not show how often a sector at a

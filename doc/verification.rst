@@ -151,6 +151,13 @@ make target          what runs                      checks
                      packer's tasks among them      any other status fails
 ``formal-pck``       the packer's tasks alone       order (unbounded), frame, size and drain
                                                     (bounded, see the packer note)
+``formal-twins``     each planted fault of the      the proof must fail and one of its
+                     proofs in a copy: the proof,   checker's assertions must fail, while every
+                     then simulation runs with the  run passes on an unchanged copy (not in CI)
+                     proof's bound checker
+``twin-ctl``         ous_ctl alone under random     no assertion of the zone-bank and staging
+                     pins, seeds 1 to 3             checker fails, and every case that the
+                                                    proof's faults need is reached
 ``targets``          48 seeded sectors with         samples, decisions, baud instants and the
                      acquisition in front           acquisition registers bit-exact against the
                                                     Python datapath; requirement targets against
@@ -238,49 +245,59 @@ all 7 with the SRAM.
 Gate-level simulation
 ---------------------
 
-``make gate`` (not in CI) simulates the ``ous_1r`` netlist of synthesis
-(``build/synth/ous_1r/ous_1r.v``), which it synthesizes as ``make synth``
-does when the netlist is missing or older than the RTL. The netlist runs
-with the platform's RVT cell models and the macro models above, with zero
-delays and without timing checks, and every net starts unknown. It runs:
+``make gate`` (not in CI) simulates the netlists of synthesis of both tops
+(``build/synth/ous_1r/ous_1r.v`` and ``build/synth/ous_2r/ous_2r.v``), and
+synthesizes each as ``make synth`` does when it is missing or older than
+the RTL or the constraints. The netlists run with the platform's RVT cell
+models and the macro models above, with zero delays and without timing
+checks, and every net starts unknown. Each top runs:
 
-- the top-level tests ``long_stall`` (seed 12), which writes the FIFO full,
-  and ``backpressure`` (seed 11), with the whole testbench and scoreboard;
+- top-level tests with the whole testbench and scoreboard: on ``ous_1r``
+  ``long_stall`` (seed 12), which writes the FIFO full, and
+  ``backpressure`` (seed 11), and on ``ous_2r`` ``random_2r`` (seed 47),
+  random sectors with reader offsets, amplitudes and joint taps of their
+  own and random backpressure;
 - a reset bench (dv/gate/ous_gate_reset_tb.sv) that holds every input known
   and ``rst_n`` unknown for four cycles, asserts reset for eight, releases
   it, starts an ID read in the first cycle after release, and then idles
-  for 200 cycles.
+  for 200 cycles. On ``ous_2r`` (``OUS_GATE_2R``) the second reader gets
+  the inverted samples of the first.
 
-The bound checkers read the RTL's internal signals, so the gate file list
-(dv/gate/gate_tb.f) leaves them out. The rest of the testbench sees only
-the ports of ``ous_1r``. Its ``$assertoff`` and ``$asserton`` on the DUT
-find no assertion in the netlist, and its own checks of unknown values
-(TVALID always, the beat while TVALID is high, PREADY and ``irq`` in reset,
-PRDATA on a read) apply as they do on the RTL. The reset bench checks at
-every falling clock edge from the first cycle of reset that TVALID, TLAST,
-TKEEP, PREADY, PSLVERR and ``irq`` are known, that TVALID, TLAST, PREADY
-and ``irq`` are low while ``rst_n`` is low, and that the ID read returns
-the ID value without PSLVERR.
+The bound checkers read the RTL's internal signals, so the gate file lists
+(dv/gate/gate_tb.f and gate_tb_2r.f) leave them out. The rest of the
+testbench sees only the ports of the top. Its ``$assertoff`` and
+``$asserton`` on the DUT find no assertion in the netlist, and its own
+checks of unknown values (TVALID always, the beat while TVALID is high,
+PREADY and ``irq`` in reset, PRDATA on a read) apply as they do on the RTL.
+The reset bench checks at every falling clock edge from the first cycle of
+reset that TVALID, TLAST, TKEEP, PREADY, PSLVERR and ``irq`` are known,
+that TVALID, TLAST, PREADY and ``irq`` are low while ``rst_n`` is low, and
+that the ID read returns the ID value without PSLVERR.
 
 A run passes only if the simulator exits with 0 and prints the run's PASS
-line and no ERROR or FAIL line. A netlist without the ``ous_1r`` module,
-or a missing group of cell models, fails the target.
+line and no ERROR or FAIL line. A netlist without its top module, or a
+missing group of cell models, fails the target. ``GATE_TOPS=ous_1r`` runs
+one top alone.
 
-=========== ================================================ =========
-make target result                                           time
-=========== ================================================ =========
-``gate``    3 passed (long_stall, backpressure, reset bench) 87 s
-=========== ================================================ =========
+=========== ============================================== ============
+make target result                                         time
+=========== ============================================== ============
+``gate``    5 passed: ``ous_1r`` long_stall, backpressure, 3 min 50 s
+            reset bench; ``ous_2r`` random_2r, reset bench
+=========== ============================================== ============
 
-Synthesis took about a minute of the 87 s. With the netlist in place the
-three runs took 21 to 35 s.
+That run synthesized ``ous_1r`` (2 min), and the netlist of ``ous_2r``
+was in place from a synthesis of 2 min 20 s. The runs took 7 to 55 s each
+on the loaded machine, ``long_stall`` the longest and ``random_2r`` 17 s.
 
-Three faults were put into a copy of the netlist by hand to see that the
-runs catch them. One data bit of the register file tied high failed
-``backpressure``. Its write enable tied high, so that it writes every
-cycle, passed ``backpressure`` but failed ``long_stall``, which is why the
-full FIFO is in the set. The reset pin of the FIFO's valid register tied
-inactive failed the reset bench.
+Faults were put into copies of the netlists by hand to see that the runs
+catch them. On ``ous_1r``, one data bit of the register file tied high
+failed ``backpressure``. Its write enable tied high, so that it writes
+every cycle, passed ``backpressure`` but failed ``long_stall``, which is
+why the full FIFO is in the set. The reset pin of the FIFO's valid
+register tied inactive failed the reset bench. On ``ous_2r`` the first data
+bit of the register file tied high failed ``random_2r``, and the same reset
+pin tied inactive failed both the reset bench and ``random_2r``.
 
 Top-level tests
 ---------------
@@ -695,7 +712,7 @@ Planted faults
 ~~~~~~~~~~~~~~
 
 Each proof was run on a scratch copy of the RTL with one planted fault.
-None of these copies is in the repository.
+These faults are now kept in a table of their own (below).
 
 ============= ================================================= =================================
 proof         fault                                             result
@@ -715,7 +732,81 @@ still fails, since its status is not PASS. Run as a bounded check with
 ABC's BMC to depth 60 and without the invariants, the same copy fails the
 staging property itself at step 41, when the copy under the lock rewrites
 the word the solver picked.
-=======
+
+Planted faults against the bound checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The faults are kept in formal/twins.tsv as the old and new text of one
+place in the RTL. ``make formal-twins`` (scripts/formal_twins.py, not in
+CI) plants each row in a copy of the repository, runs the row's proof
+there, and then the row's simulation runs, in which the proof's bound
+checker is bound. A row passes when the proof fails or stays undecided
+and at least one of that checker's assertions fails. A proof that errs,
+times out or leaves no status fails the row. Every set of runs is first run on
+an unchanged copy, where it must pass with no assertion failing. The first
+six rows are the faults of the table above, planted again from their
+descriptions because the earlier copies were not kept. The last four add a
+fault for each of the packer's tasks apart from the cover task, since no
+fault of those had been recorded. The checker assertions of the packer's
+tasks are those that the packer note lists.
+
+============= =========== ================================ ============ ====================================
+row           proof       fault                            proof        checker assertions that failed
+============= =========== ================================ ============ ====================================
+nco_hold      nco         a loop update applies on a beat  FAIL, step 3 ``a_coast_step`` in hold, lms_hold
+                          with hold
+bank_live     ctl_bank    bus writes go to the live bank   FAIL,        ``a_sector_bank`` in twin-ctl only
+                                                           step 39
+bank_copy     ctl_bank    an access completes while a      FAIL, step 2 ``a_copy_no_write`` in conflicts,
+                          copy runs                                     copy_edges and twin-ctl,
+                                                                        ``a_copy_bank`` in conflicts and
+                                                                        twin-ctl
+stage_lock    ctl_stage   a copy may start under the       UNKNOWN      ``a_stage_steady`` in conflicts,
+                          capture lock                                  seq_stress (3 seeds) and twin-ctl
+fifo_full     fifo        a due beat is written into a     FAIL, step 8 ``a_no_overflow``, ``a_count`` in
+                          full FIFO                                     long_stall and the packer's
+                                                                        overflow and backpressure
+fifo_bypass   fifo        the FIFO's head bypass is        FAIL, step 5 ``a_order`` in backpressure and the
+                          removed                                       packer's random and backpressure
+pck_hole      pck order   a drop no longer drops the rest  FAIL,        ``a_drop_rest`` in the packer's
+                          of its sector                    step 12      backpressure, pending and hole
+pck_residue   pck frame   the residue outlives the end     FAIL, step 6 ``a_pack_order``,
+                          beat                                          ``a_stream_order`` in all four
+pck_count     pck size    the sample count of a sector     FAIL, step 6 ``a_close_bauds`` in all four
+                          runs on across its start
+pck_pending   pck drain   a pending close is never         FAIL, step 8 ``a_tlast_from_close``,
+                          counted down                                  ``a_drain``, ``a_close_account``
+                                                                        in backpressure, pending and hole
+============= =========== ================================ ============ ====================================
+
+The runs of the first four rows are top-level tests on their fixed seeds
+(nco_hold also runs acq_hold and acq_asperity, bank_live also random),
+and the ctl rows add ``make twin-ctl`` (below). The packer's rows run
+random, backpressure, pending and hole of ``make test-pck``, and the FIFO
+rows add one top-level test. In the last run every row passed, in about 5
+minutes with two simulations at a time (``make formal-twins``). Each
+faulted copy also failed the scoreboard and other checkers, which the
+table leaves out. The proofs failed at the recorded steps, apart from the
+full-FIFO fault, whose line was chosen again. Its PDR counterexample had 8
+steps in this run and 9 in another, against the recorded 6.
+
+The live-bank fault made every run of ``make test-top`` fail, through
+the scoreboard and ``a_apb_shadow_bank`` of ``ous_ctl_chk``, but
+``a_sector_bank`` failed in none of them. No top-level test writes the
+zone table of a zone while a sector of that zone runs, and only such a
+write shows the fault to that assertion. ``make twin-ctl`` reaches it.
+It runs ``ous_ctl`` alone (formal/twins/ous_ctl_twin_tb.sv) with
+``ous_ctl_stage_chk`` bound, and drives the pins that the bank and
+staging proofs leave free at random in every cycle: APB, mostly with
+zone-table words and ZONE_COMMIT of zones 0 and 1, the zone select among
+those zones, and the status inputs, with the read gate in random runs.
+Both banks of the two zones are written first, so that the staging never
+holds an unknown word. A seed fails unless its 40,000 cycles reached sector
+starts, copies, writes to the zone of a running sector, accesses during a
+copy and lock cycles after a sector has ended. On the RTL seeds 1 to 3
+pass, each with about 170 starts, 330 copies and 200 writes to the zone of
+a running sector.
+
 Coverage
 --------
 
