@@ -58,6 +58,7 @@ module ous_gate_reset_tb;
       .axis_tuser (axis_tuser),
       .axis_tkeep (axis_tkeep),
       .axis_tlast (axis_tlast),
+      .axis_tdest (axis_tdest),
       .irq        (irq)
   );
 `else
