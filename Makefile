@@ -139,7 +139,7 @@ mutant-prove:
 # RAM wrappers on the platform macros' simulation models
 include dv/macro/macro.mk
 
-CI_TARGETS += test-top-macro test-top-macro-2r
+CI_TARGETS += test-top-macro test-top-macro-2r twin-ctl
 test: test-top-macro test-top-macro-2r
 
 # Gate-level simulation of the synthesized tops, outside CI
