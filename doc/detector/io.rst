@@ -123,8 +123,10 @@ Output unit
 -----------
 
 The output unit keeps a queue of two order entries and works on its head.
-Its pops, releases and order pops leave registers, which gives a
-three-stage pipeline:
+It pops the order FIFO in the cycle it takes the FIFO's head into the queue,
+and the next entry is at the FIFO's head in the following cycle, so one
+entry a cycle can be taken. Its row pops and releases leave registers,
+which gives a three-stage pipeline:
 
 ===== =========================================== ===========================
 cycle work                                        registered at the end
@@ -159,20 +161,16 @@ behind the two beats in flight, so the FIFO never overflows and an output
 stall stops the unit at once. A stall reaches the engines through their
 full output buffers, and the input through the engines.
 
-Two hazards come from the registered pops:
+The queue is refilled in the cycle its head is used up, so a run of
+sectors of one beat (empty, or 8 bauds or fewer), whose entries each take
+one beat, goes out at one beat a cycle.
 
-- The order FIFO shows its old head in the cycle our pop reaches it, so no
-  entry is fetched in that cycle. The two-entry queue hides this, because a
-  window entry takes many cycles and the next entries are already held.
-  Sectors of one beat (empty, or 8 bauds or fewer) are the exception,
-  because each of their entries takes one beat. A run of them is taken one
-  entry every other cycle, so it leaves the output at half rate.
-- An engine sees a release one cycle after we decide it and shows its next
-  window from the cycle after that, so we do not read an engine in the
-  cycle its release is on ``out_ob_release``. At one beat a cycle the next
-  window in order is always on another engine, because the one before was
-  still open when it was dealt, so this costs a cycle only after an idle
-  input.
+One hazard comes from the registered releases. An engine sees a release
+one cycle after we decide it and shows its next window from the cycle after
+that, so we do not read an engine in the cycle its release is on
+``out_ob_release``. At one beat a cycle the next window in order is always
+on another engine, because the one before was still open when it was dealt,
+so this costs a cycle only after an idle input.
 
 Checkers
 --------
@@ -191,8 +189,8 @@ ous_det_in_chk   TREADY low in the first cycle after reset and equal to its
                  started or cancelled, opens only to a free engine, closes,
                  cancels and captures only on an open window, descriptors
                  within the window rules
-ous_det_out_chk  order pops only when valid and never in two cycles in a row,
-                 rows popped only when written, one release per window after
-                 all its rows, no output FIFO overflow, the output held under
-                 a stall, one sector report per TLAST beat written
+ous_det_out_chk  order pops only when valid, rows popped only when written,
+                 one release per window after all its rows, no output FIFO
+                 overflow, the output held under a stall, one sector report
+                 per TLAST beat written
 ================ =============================================================

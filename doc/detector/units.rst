@@ -236,11 +236,12 @@ m_axis_*            i/o      output stream
 out_sec_*           out      to the control unit
 =================== === ==== ================================================
 
-``out_ord_pop``, ``out_ob_pop`` and ``out_ob_release`` are registered. A
-pop in cycle ``t`` consumes the row that ``eng_ob_data`` shows in cycle
-``t``, and the last row's pop and the window's release can come in the same
-cycle. After a release in cycle ``t`` the engine shows its next window on
-``eng_ob_*`` from cycle ``t + 1``, and the output unit does not read that
-engine's outputs in cycle ``t``. The order FIFO shows its next head one
-cycle after a pop, so the output unit pops it at most every other cycle and
-keeps two entries of its own.
+``out_ob_pop`` and ``out_ob_release`` are registered. A pop in cycle ``t``
+consumes the row that ``eng_ob_data`` shows in cycle ``t``, and the last
+row's pop and the window's release can come in the same cycle. After a
+release in cycle ``t`` the engine shows its next window on ``eng_ob_*``
+from cycle ``t + 1``, and the output unit does not read that engine's
+outputs in cycle ``t``. ``out_ord_pop`` is combinational: the output unit
+raises it in the cycle it takes the head entry, which must be valid, and the
+order FIFO shows its next head from the next cycle, so it can be popped in
+every cycle. The output unit keeps two entries of its own.
