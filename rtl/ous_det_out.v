@@ -2,9 +2,11 @@
 // drains the engines' output buffers in that order, one row a cycle as rows are
 // written: every row of a window that is not its sector's last, the full rows
 // of a last window, and on the sector's end entry the tail row or an empty beat
-// with TLAST and the bad flag. Pops and releases leave registers, so a row is
-// read in the cycle its pop reaches the engine, and an engine released in the
-// cycle before is not looked at until its outputs show the next window.
+// with TLAST and the bad flag. Row pops and releases leave registers, so a row
+// is read in the cycle its pop reaches the engine, and an engine released in
+// the cycle before is not looked at until its outputs show the next window.
+// The order FIFO is popped in the cycle we take its head, so an entry a cycle
+// can be taken.
 module ous_det_out (
     clk,
     rst_n,
@@ -85,7 +87,7 @@ module ous_det_out (
   input wire rst_n;
   input wire ord_valid;
   input wire [ORD_W-1:0] ord_data;
-  output reg out_ord_pop;
+  output wire out_ord_pop;
   input wire [ENGINES-1:0] eng_ob_valid;
   input wire [ENGINES*ROWS_W-1:0] eng_ob_rows;
   input wire [ENGINES*ROW_W-1:0] eng_ob_data;
@@ -260,17 +262,15 @@ module ous_det_out (
   assign sec_info[OUS_DET_SI_IN_BAD] = queue_head_q[ORD_IN_BAD];
   assign sec_info[INFO_W-1:OUS_DET_SI_IN_BAD+1] = {(INFO_W - 1 - OUS_DET_SI_IN_BAD) {1'b0}};
 
-  // Entry queue. The order FIFO shows its old head in the cycle our pop
-  // reaches it, so no entry is fetched in that cycle.
-  assign fetch = ord_valid && !out_ord_pop && ((queue_count_q != 2'd2) || consume);
+  // Entry queue
+  assign fetch = ord_valid && ((queue_count_q != 2'd2) || consume);
+  assign out_ord_pop = fetch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_count_q <= 2'd0;
-      out_ord_pop   <= 1'b0;
     end else begin
       queue_count_q <= queue_count_q + {1'b0, fetch} - {1'b0, consume};
-      out_ord_pop   <= fetch;
     end
   end
 

@@ -77,9 +77,6 @@ module ous_det_out_chk (
   a_order_pop_valid :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) out_ord_pop |-> ord_valid);
 
-  a_order_pop_gap :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) out_ord_pop |=> !out_ord_pop);
-
   a_one_pop :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(
       out_ob_pop

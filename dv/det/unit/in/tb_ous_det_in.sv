@@ -285,6 +285,7 @@ module tb_ous_det_in;
   bit may_issue;
   bit must_issue;
   bit pop_prev;
+  int n_pop_pairs;
   longint reset_cycle;
   bit in_reset;
 
@@ -608,13 +609,14 @@ module tb_ous_det_in;
   // Output unit: pops the order FIFO, with stalls long enough to fill it
   int pop_stall;
 
-  // The FIFO shows its next head one cycle after a pop, so the output unit
-  // pops at most every other cycle and reads nothing in between
+  // The output unit pops in the cycle it takes the head, so it can pop every
+  // cycle. After a pop we pop again only when an entry already pushed will be
+  // at the head in the next cycle.
   task automatic ord_step();
     bit pop_d = 1'b0;
-    if (pop_prev) begin
-      pop_prev = 1'b0;
-    end else if (ord_valid === 1'b1) begin
+    bit popped = 1'b0;
+    bit head_next;
+    if (ord_valid === 1'b1) begin
       if (ord_expect.size() == 0 || ord_expect[0].pushed >= cycle)
         fail("order FIFO valid with no entry pushed");
       else if ((ord_data & ord_mask(ord_expect[0])) !== ord_expect[0].data)
@@ -626,13 +628,15 @@ module tb_ous_det_in;
       void'(ord_expect.pop_front());
       ord_count--;
       n_entries++;
-      pop_prev = 1'b1;
+      popped = 1'b1;
+      n_pop_pairs += int'(pop_prev);
     end
-    if (pop_prev) pop_d = 1'b0;
-    else if (pop_stall > 0) pop_stall--;
+    pop_prev  = popped;
+    head_next = popped ? (ord_expect.size() > 0) : (ord_valid === 1'b1);
+    if (pop_stall > 0) pop_stall--;
     else if (pop_stall_pct > 0 && $urandom_range(999) < pop_stall_pct)
       pop_stall = $urandom_range(pop_stall_max);
-    else pop_d = (ord_valid === 1'b1) && ($urandom_range(99) < pop_pct);
+    else pop_d = head_next && ($urandom_range(99) < pop_pct);
     out_ord_pop <= pop_d;
   endtask
 
@@ -881,11 +885,13 @@ module tb_ous_det_in;
         test_name, n_sectors, n_beats, n_windows, n_cancels, n_entries, n_frame);
     $display("%s: waits of %0d cycles for an engine, %0d for the grant, %0d for an order slot",
              test_name, n_engine_waits, n_grant_waits, n_full_waits);
-    $display("%s: %0d double closes, %0d resets, %0d cycles", test_name, n_double_close, n_resets,
-             cycle);
+    $display("%s: %0d double closes, %0d resets, %0d cycles, %0d order pops in back-to-back cycles",
+             test_name, n_double_close, n_resets, cycle, n_pop_pairs);
     $display("%s: %0d TLAST beats on a window's opening beat, eng_take %s in the open cycle",
              test_name, n_no_open, take_mask ? "low" : "left high");
     if (n_beats == 0 || n_entries == 0) fail("the run issued nothing");
+    if (test_name != "fullrate" && n_pop_pairs == 0)
+      fail("the order FIFO was never popped in two cycles in a row");
     if (test_name == "full" && n_full_waits == 0) fail("the order FIFO never filled");
     if (test_name == "reset" && n_resets == 0) fail("the run made no reset");
     if (test_name == "fullrate" && n_ready_low > 0)
