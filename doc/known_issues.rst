@@ -74,7 +74,10 @@ the baud where a sector with ``m`` other than 0 is read by one.
 The soft detector misses its throughput and latency requirements under
 back-to-back input. Sectors of two windows or more stall the input at most
 lengths below 4,096 bauds, and 40 sectors of random length reach a latency
-of 217 cycles against the 200 required. The runs ``throughput``,
+of 217 cycles against the 200 required. Making the output path take an
+order entry every cycle did not change these figures, and preferring idle
+engines at dispatch helped some lengths and hurt others, so it was not
+kept. The runs ``throughput``,
 ``latency``, ``dd3_short_switch`` and ``rate_sweep`` of ``make test-det``
 fail for this and run in ``make test-det-known``, outside CI. The
 detector's datapath specification (Latency and throughput) gives the

@@ -446,10 +446,22 @@ bauds       input beats  input stall cycles
 One cause is known. With the windows dealt in turn, the engines that take
 each sector's window 0, which has no forward warm-up and so cannot overlap
 its passes, can be the same few engines sector after sector. For 136-baud
-sectors, two windows each, these are every second engine. The stalls of sectors whose last window has one baud (257 and 385
-bauds) and the few of longer sectors (512 to 1,024 bauds) have not been
-traced. Under the random lengths of the ``latency`` run the worst latency
-is 217 cycles, above the requirement.
+sectors, two windows each, these are every second engine. A second limit
+is the sample buffer. A window 0 holds its half for about 150 cycles (its
+17 beats, then 68 backward and 64 forward steps in turn), so 136-baud
+sectors at one beat a cycle keep about 10 of the 12 halves busy, and any
+uneven dealing stalls the input. Preferring, in turn, an engine whose
+backward unit is free and whose windows have all started their forward
+passes removes the stalls from 224 to 256 bauds and at 640 and 1,024 bauds,
+but adds stalls at 129 to 176 and at 448 bauds, so the design keeps the
+dealing in turn. The stalls of sectors whose last window has one baud (257
+and 385 bauds) have not been traced. Under the random lengths of the
+``latency`` run the worst latency is 217 cycles, above the requirement.
+
+The output unit takes one order entry a cycle, so the output path itself
+adds no bubble at window and sector ends, and runs of one-beat sectors go
+out at one beat a cycle. This does not change any figure above, because
+the stalls come from the engines.
 
 Input and output part
 ~~~~~~~~~~~~~~~~~~~~~
