@@ -165,5 +165,5 @@ mutants-det:
 mutant-prove-det:
 	@python3 scripts/mutants.py --table $(DET_MUTANT_TABLE) prove $(ID) $(if $(VALID),--valid $(VALID))
 
-CI_TARGETS += test-det test-det-model test-det-eng test-det-in test-det-ctl mutants-det
-test: test-det test-det-model test-det-eng test-det-in test-det-ctl
+CI_TARGETS += test-det targets-det test-det-model test-det-eng test-det-in test-det-ctl mutants-det
+test: test-det targets-det test-det-model test-det-eng test-det-in test-det-ctl
