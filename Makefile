@@ -148,6 +148,7 @@ include dv/gate/gate.mk
 include dv/det/unit/ctl/ctl.mk
 include dv/det/unit/eng/eng.mk
 include dv/det/unit/in/in.mk
+include dv/chain/chain.mk
 
 # Deliberate test bugs of the detector, the rows of the units whose own
 # tests pass: make mutants-det DET_MUTANT_UNITS=ous_det_eng

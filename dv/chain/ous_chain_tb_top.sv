@@ -1,0 +1,163 @@
+// Chained testbench: ous_1r's stream into ous_det by wires
+
+module ous_chain_tb_top;
+  import ous_tb_pkg::*;
+  import ous_det_tb_pkg::*;
+  import ous_chain_pkg::*;
+
+  logic clk = 1'b0;
+  always #1.5 clk = ~clk;
+
+  ous_sys_if sys (.clk(clk));
+  ous_sys_if det_sys (.clk(clk));
+  ous_adc_if adc (.clk(clk));
+  ous_gate_if gate (.clk(clk));
+  ous_apb_if apb (.clk(clk));
+  ous_apb_if det_apb (.clk(clk));
+  ous_axis_if axis (.clk(clk));
+  ous_det_in_if det_in (.clk(clk));
+  ous_axis_if det_out (.clk(clk));
+  ous_det_probe_if probe (.clk(clk));
+
+  logic [3:0] fe_tdest;
+
+  // One reset for both blocks
+  assign det_sys.rst_n = sys.rst_n;
+
+  ous_1r fe (
+      .clk(clk),
+      .rst_n(sys.rst_n),
+      .adc_data(adc.adc_data),
+      .rd_gate(gate.rd_gate),
+      .zone_sel(gate.zone_sel),
+      .apb_psel(apb.psel),
+      .apb_penable(apb.penable),
+      .apb_pwrite(apb.pwrite),
+      .apb_paddr(apb.paddr),
+      .apb_pwdata(apb.pwdata),
+      .apb_pstrb(apb.pstrb),
+      .apb_pprot(apb.pprot),
+      .apb_pready(apb.pready),
+      .apb_prdata(apb.prdata),
+      .apb_pslverr(apb.pslverr),
+      .axis_tvalid(axis.tvalid),
+      .axis_tready(axis.tready),
+      .axis_tdata(axis.tdata),
+      .axis_tuser(axis.tuser),
+      .axis_tkeep(axis.tkeep),
+      .axis_tlast(axis.tlast),
+      .irq(sys.irq)
+  );
+
+  // The zone select stands in for the stream's TDEST; every chained run
+  // keeps one zone selected for the whole run
+  assign fe_tdest = gate.zone_sel;
+
+  ous_det det (
+      .clk(clk),
+      .rst_n(det_sys.rst_n),
+      .s_axis_tvalid(axis.tvalid),
+      .s_axis_tready(det_in.tready),
+      .s_axis_tdata(axis.tdata),
+      .s_axis_tuser(axis.tuser),
+      .s_axis_tkeep(axis.tkeep),
+      .s_axis_tlast(axis.tlast),
+      .s_axis_tdest(fe_tdest),
+      .m_axis_tvalid(det_out.tvalid),
+      .m_axis_tready(det_out.tready),
+      .m_axis_tdata(det_out.tdata),
+      .m_axis_tuser(det_out.tuser),
+      .m_axis_tkeep(det_out.tkeep),
+      .m_axis_tlast(det_out.tlast),
+      .apb_psel(det_apb.psel),
+      .apb_penable(det_apb.penable),
+      .apb_pwrite(det_apb.pwrite),
+      .apb_paddr(det_apb.paddr),
+      .apb_pwdata(det_apb.pwdata),
+      .apb_pstrb(det_apb.pstrb),
+      .apb_pprot(det_apb.pprot),
+      .apb_pready(det_apb.pready),
+      .apb_prdata(det_apb.prdata),
+      .apb_pslverr(det_apb.pslverr),
+      .irq(det_sys.irq)
+  );
+
+  // The detector's view of the same wires, for its scoreboard
+  assign det_in.tvalid = axis.tvalid;
+  assign det_in.tdata  = axis.tdata;
+  assign det_in.tuser  = axis.tuser;
+  assign det_in.tkeep  = axis.tkeep;
+  assign det_in.tlast  = axis.tlast;
+  assign det_in.tdest  = fe_tdest;
+
+  // The front end's sink is never started, and its constructor writes
+  // TREADY once, so the detector's ready is copied in procedurally
+  always @(det_in.tready) axis.tready = det_in.tready;
+
+  assign probe.sec_take  = det.in_sec_take;
+  assign probe.sec_prof  = det.in_sec_prof;
+  assign probe.frame_err = det.in_frame_err;
+  assign probe.sec_done  = det.out_sec_done;
+  assign probe.sec_info  = det.out_sec_info;
+  assign probe.sec_sat   = det.out_sec_sat;
+
+  string test_name = "chain";
+  int unsigned seed = 1;
+
+  // Reset as in the front end's testbench: two edges with rst_n high, then
+  // the fall, with the bound checkers off until then
+  localparam realtime RESET_FALL = 4.7;
+  initial begin
+    $assertoff(0, fe);
+    $assertoff(0, det);
+    sys.rst_n = 1'b1;
+    #(RESET_FALL);
+    sys.rst_n = 1'b0;
+    #0.1;
+    $asserton(0, fe);
+    $asserton(0, det);
+  end
+
+  longint watchdog_cycles = 2000000;
+  initial begin
+    void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    repeat (watchdog_cycles) @(posedge clk);
+    $display("FAIL %s: watchdog after %0d cycles", test_name, watchdog_cycles);
+    $fatal(1, "watchdog");
+  end
+
+  initial begin
+    ous_chain_env env;
+    ous_chain_tests tests;
+    bit known;
+    int errors;
+    void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    env = new(sys, det_sys, adc, gate, apb, det_apb, axis, det_in, det_out, probe, longint'(seed));
+    tests = new(env);
+    env.start();
+    env.fe.reset();
+    tests.run_chain(test_name, known);
+    if (!known) ous_report::error("tb", {"unknown test ", test_name});
+    env.drain();
+    env.fe.finish_checks(1'b1);
+    env.det_sb.final_check();
+    if (tests.checks == 0) ous_report::error("tb", "the test made no check of its own");
+    if (env.det_sb.sectors_out == 0) ous_report::error("tb", "no sector came out of the detector");
+    $display("STATS %s: %0d cycles, %0d front end sectors, %0d detector sectors, %0d bad",
+             test_name, env.fe.sb.cycle, env.fe.sb.tlast_seen, env.det_sb.sectors_out,
+             env.det_sb.bad_sectors);
+    $display("STATS %s: %0d front end APB transfers, %0d detector APB transfers, %0d test checks",
+             test_name, env.fe.sb.ctl.apb_transfers, env.det_sb.apb_transfers, tests.checks);
+    errors = ous_report::errors + ous_det_report::errors;
+    if (errors == 0) begin
+      $display("PASS %s seed %0d", test_name, seed);
+      $finish;
+    end else begin
+      $display("FAIL %s seed %0d: %0d errors, first: %s", test_name, seed, errors,
+               ous_report::errors > 0 ? ous_report::first_error : ous_det_report::first_error);
+      $fatal(1, "test failed");
+    end
+  end
+endmodule

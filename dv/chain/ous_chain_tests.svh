@@ -1,0 +1,245 @@
+// Chained runs: channel sectors through the front end and the detector
+
+class ous_chain_tests extends ous_tests;
+  localparam int ZONE = 1;
+
+  ous_chain_env chain;
+
+  // Run knobs, from plusargs
+  int sectors;
+  int pw50_centi;
+  real snr_db;
+  real ber_limit;
+  string profile_path;
+  string dump_path;
+
+  // Bit counts over the data bits of every sector
+  longint data_bits;
+  longint det_errors;
+  longint fe_errors;
+  int aligned_sectors;
+
+  function new(ous_chain_env chain);
+    super.new(chain.fe);
+    this.chain = chain;
+    sectors = 4;
+    pw50_centi = 200;
+    snr_db = 22.0;
+    ber_limit = 1.0e-2;
+    profile_path = "";
+    dump_path = "";
+    data_bits = 0;
+    det_errors = 0;
+    fe_errors = 0;
+    aligned_sectors = 0;
+  endfunction
+
+  task run_chain(string test_name, output bit known);
+    name  = test_name;
+    known = 1'b1;
+    void'($value$plusargs("SECTORS=%d", sectors));
+    void'($value$plusargs("PW50=%d", pw50_centi));
+    void'($value$plusargs("SNR=%f", snr_db));
+    void'($value$plusargs("BER_LIMIT=%f", ber_limit));
+    void'($value$plusargs("PROFILE=%s", profile_path));
+    void'($value$plusargs("TRAIN_DUMP=%s", dump_path));
+    case (test_name)
+      "chain": t_chain();
+      "chain_train": t_chain_train();
+      default: known = 1'b0;
+    endcase
+  endtask
+
+  // Zone of the front end for the channel, and its sync mark window
+  task setup_front_end();
+    env.channel.osr_milli = 2000;
+    env.channel.pw50_centi = pw50_centi;
+    env.channel.snr_db = snr_db;
+    env.channel.preamble_bits = 256;
+    env.channel.data_bits = 4096;
+    readback_zone(ZONE, step_of(2000), 24);
+    env.select_zone(ZONE);
+    env.regs.set_sync(env.channel.sync_pattern, 1'b1, 6, 200, 200);
+  endtask
+
+  // Profile words from a case file: '#' lines, then one hex word a line
+  function bit read_profile(string path, output bit [31:0] words[OUS_DET_PROF_WORDS]);
+    int fd;
+    int count;
+    string line;
+    bit [31:0] word;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      ous_report::error(name, {"cannot open the profile file ", path});
+      return 1'b0;
+    end
+    count = 0;
+    while ($fgets(
+        line, fd
+    )) begin
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      if ($sscanf(line, "%h", word) != 1 || count >= OUS_DET_PROF_WORDS) begin
+        ous_report::error(name, {"profile file line not read: ", line});
+        count = -1;
+        break;
+      end
+      words[count] = word;
+      count++;
+    end
+    $fclose(fd);
+    if (count != OUS_DET_PROF_WORDS) begin
+      ous_report::error(name, $sformatf(
+                        "profile file holds %0d words, expected %0d", count, OUS_DET_PROF_WORDS));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // One channel sector through both blocks. The output baud of channel bit
+  // j is offset + j, from the front end's sync mark stamp.
+  task sector(int index, output ous_rx_sector fe_rx, output ous_rx_sector det_rx, output int offset,
+              output bit aligned);
+    bit [31:0] info;
+    bit [31:0] sync_index;
+    env.sector_seed = 64'(seed_base()) * 64'd100000 + 64'(index) + 64'd1;
+    env.channel_sector();
+    chain.drain();
+    env.regs.read(OUS_REG_SECTOR_INFO, info);
+    env.regs.read(OUS_REG_SYNC_INDEX, sync_index);
+    report_only();
+    fe_rx   = null;
+    det_rx  = null;
+    aligned = 1'b0;
+    offset  = 0;
+    expect_equal(env.sb.rx.size(), index + 1, "front end sectors");
+    expect_equal(chain.det_rx.size(), index + 1, "detector sectors");
+    if (env.sb.rx.size() != index + 1 || chain.det_rx.size() != index + 1) return;
+    fe_rx  = env.sb.rx[index];
+    det_rx = chain.det_rx[index];
+    expect_equal(det_rx.count(), fe_rx.count(), $sformatf(
+                 "sector %0d bauds out of the detector", index));
+    expect_true(info[OUS_SI_SYNC_FOUND], $sformatf("sector %0d: no sync mark found", index));
+    if (!info[OUS_SI_SYNC_FOUND]) return;
+    offset  = int'(sync_index[15:0]) - int'(env.channel.sync_last_bit());
+    aligned = 1'b1;
+    aligned_sectors++;
+    $display(
+        "NOTE  [%s] sector %0d: %0d bauds, mark ends on baud %0d, bit 0 on baud %0d (placed on %0d)",
+        name, index, fe_rx.count(), sync_index[15:0], offset, env.bit0_baud);
+  endtask
+
+  function int seed_base();
+    int unsigned s;
+    s = 1;
+    void'($value$plusargs("SEED=%d", s));
+    return int'(s);
+  endfunction
+
+  // Errors of the hard decisions over the data bits of one sector
+  function void count_errors(int index, ous_rx_sector fe_rx, ous_rx_sector det_rx, int offset);
+    int first;
+    int last;
+    int det_count;
+    int fe_count;
+    first = int'(env.channel.data_first_bit());
+    last = int'(env.channel.num_bits());
+    det_count = 0;
+    fe_count = 0;
+    for (int j = first; j < last; j++) begin
+      int k;
+      bit written;
+      k = offset + j;
+      written = env.channel.get_bit(j);
+      if (k < 0 || k >= det_rx.count()) begin
+        det_count++;
+        fe_count++;
+        continue;
+      end
+      if (det_rx.bits[k] != written) det_count++;
+      if (fe_rx.bits[k] != written) fe_count++;
+    end
+    data_bits += last - first;
+    det_errors += det_count;
+    fe_errors += fe_count;
+    $display("NOTE  [%s] sector %0d: %0d data bits, %0d detector errors, %0d slicer errors", name,
+             index, last - first, det_count, fe_count);
+  endfunction
+
+  task t_chain();
+    bit [31:0] words[OUS_DET_PROF_WORDS];
+    bit [31:0] valid;
+    real ber;
+    if (profile_path == "") begin
+      ous_report::error(name, "no +PROFILE= file given");
+      return;
+    end
+    if (!read_profile(profile_path, words)) return;
+    setup_front_end();
+    chain.load_profile(ZONE, words);
+    chain.det_apb.read(OUS_DET_REG_PROF_VALID, valid);
+    expect_true(valid[ZONE], "detector profile not valid after its commit");
+
+    for (int s = 0; s < sectors; s++) begin
+      ous_rx_sector fe_rx;
+      ous_rx_sector det_rx;
+      int offset;
+      bit aligned;
+      sector(s, fe_rx, det_rx, offset, aligned);
+      if (aligned) count_errors(s, fe_rx, det_rx, offset);
+    end
+
+    expect_equal(aligned_sectors, sectors, "sectors aligned on their sync mark");
+    expect_true(data_bits > 0, "no data bit counted");
+    if (data_bits == 0) return;
+    ber = real'(det_errors) / real'(data_bits);
+    $display(
+        "MEASURE chain BER: %0d errors in %0d data bits (%0d sectors), BER %0.3e at PW50/T %0.2f, input SNR %0.1f dB; the front end's slicer %0d errors",
+        det_errors, data_bits, aligned_sectors, ber, real'(pw50_centi) / 100.0, snr_db, fe_errors);
+    expect_true(ber <= ber_limit, $sformatf("BER %0.3e above the ceiling %0.1e", ber, ber_limit));
+  endtask
+
+  // Known-data sectors for training: the stream samples of every data bit
+  // with the bit, one sector a line pair, for the profile generator
+  task t_chain_train();
+    int fd;
+    if (dump_path == "") begin
+      ous_report::error(name, "no +TRAIN_DUMP= file given");
+      return;
+    end
+    fd = $fopen(dump_path, "w");
+    if (fd == 0) begin
+      ous_report::error(name, {"cannot write ", dump_path});
+      return;
+    end
+    setup_front_end();
+    $fdisplay(fd, "# pw50_centi %0d snr_db %0.2f osr_milli %0d", pw50_centi, snr_db,
+              env.channel.osr_milli);
+    for (int s = 0; s < sectors; s++) begin
+      ous_rx_sector fe_rx;
+      ous_rx_sector det_rx;
+      int offset;
+      bit aligned;
+      int first;
+      int last;
+      string bits_line;
+      string z_line;
+      sector(s, fe_rx, det_rx, offset, aligned);
+      if (!aligned) continue;
+      first = int'(env.channel.data_first_bit());
+      last  = int'(env.channel.num_bits());
+      expect_true(offset + first >= 0 && offset + last <= fe_rx.count(), $sformatf(
+                  "sector %0d: data bits outside the stream", s));
+      if (offset + first < 0 || offset + last > fe_rx.count()) continue;
+      bits_line = "";
+      z_line = "";
+      for (int j = first; j < last; j++) begin
+        bits_line = {bits_line, env.channel.get_bit(j) ? "1" : "0"};
+        z_line = {z_line, $sformatf(" %0d", $signed(fe_rx.sample[offset+j]))};
+      end
+      $fdisplay(fd, "bits %s", bits_line);
+      $fdisplay(fd, "z%s", z_line);
+    end
+    $fclose(fd);
+    expect_equal(aligned_sectors, sectors, "sectors aligned on their sync mark");
+  endtask
+endclass
