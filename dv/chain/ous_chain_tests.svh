@@ -120,7 +120,10 @@ class ous_chain_tests extends ous_tests;
                  "sector %0d bauds out of the detector", index));
     expect_true(info[OUS_SI_SYNC_FOUND], $sformatf("sector %0d: no sync mark found", index));
     if (!info[OUS_SI_SYNC_FOUND]) return;
-    offset  = int'(sync_index[15:0]) - int'(env.channel.sync_last_bit());
+    offset = int'(sync_index[15:0]) - int'(env.channel.sync_last_bit());
+    if (env.bit0_baud >= 0)
+      expect_equal(offset, env.bit0_baud, $sformatf(
+                   "sector %0d: bit 0 by the sync mark stamp against its placement", index));
     aligned = 1'b1;
     aligned_sectors++;
     $display(
@@ -178,6 +181,7 @@ class ous_chain_tests extends ous_tests;
     chain.load_profile(ZONE, words);
     chain.det_apb.read(OUS_DET_REG_PROF_VALID, valid);
     expect_true(valid[ZONE], "detector profile not valid after its commit");
+    chain.det_sink.set_random(85);
 
     for (int s = 0; s < sectors; s++) begin
       ous_rx_sector fe_rx;
@@ -189,6 +193,7 @@ class ous_chain_tests extends ous_tests;
     end
 
     expect_equal(aligned_sectors, sectors, "sectors aligned on their sync mark");
+    expect_equal(chain.det_sb.sectors_out, sectors, "sectors compared with the detector model");
     expect_true(data_bits > 0, "no data bit counted");
     if (data_bits == 0) return;
     ber = real'(det_errors) / real'(data_bits);
