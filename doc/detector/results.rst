@@ -185,6 +185,34 @@ Neither has been run against the RTL. The detector RTL and the replay run
 are not yet in the tree, so both targets fail at the replay step, as they
 must until then.
 
+Chained run
+-----------
+
+The chained run (verification page, Chained run) reads sectors of the
+front end's testbench channel through ``ous_1r`` into ``ous_det``, with a
+profile trained on the RTL front end's stream. In every sector both blocks
+were bit-exact against their own models. We count the detector's hard
+decisions against the written data bits, aligned by the front end's sync
+mark stamp, and the front end's tentative bits in the same way.
+
+================================== ==================== ===================
+figure, PW50/T 2.0, input SNR 22 dB value                make target
+================================== ==================== ===================
+sectors, data bits counted         1,000, 4,096,000     ``test-chain-full``
+detector bit errors                33, BER 8.1e-06      ``test-chain-full``
+front end tentative bit errors     10,978, BER 2.7e-03  ``test-chain-full``
+CI set, detector bit errors        1 in 65,536 bits,    ``test-chain``
+                                   below the 1e-2
+                                   ceiling
+================================== ==================== ===================
+
+These figures cannot be set beside the bit error rate table above. The
+testbench channel takes most of its noise as white noise at the ADC, with
+0.02 T RMS of jitter, while the study's channel takes 80 % of its noise
+power from jitter. Its sectors also run with speed modulation and a timing
+loop, and its profile comes from 100 sectors of the RTL stream. The full
+set takes about 11 minutes on 2 cores, and the CI set about 15 seconds.
+
 Model self-test
 ---------------
 

@@ -179,6 +179,90 @@ lands between the same beats as in the file. The ready pattern of ``Y``
 comes from the run's seed (``DET_SEED``, 1 by default). The scoreboard
 checks the replay as any other run.
 
+Chained run
+-----------
+
+The chained testbench (dv/chain) joins the two blocks as a drive would.
+``ous_1r`` reads sectors of its own testbench channel, and its stream goes
+by wires into ``ous_det``. Each block keeps its own
+checking. The front end's scoreboard and bit-true model check its stream,
+registers and ``irq`` exactly as in its top-level tests. The detector's
+scoreboard builds each sector from the beats that the detector accepts,
+that is from the front end's actual output, and compares every output
+beat with the detector's bit-true model. An error of the front end
+therefore shows in the front end's checks and never as a detector
+mismatch. Both blocks are programmed over their own APB ports, and the
+detector's output is ready in 85 % of cycles.
+
+``ous_1r`` has no TDEST output yet, so the testbench drives the detector's
+``s_axis_tdest`` from ``zone_sel``. Every run keeps zone 1 selected from
+before its first sector to its end, so this is the zone of every sector.
+The wire is replaced by the front end's ``axis_tdest`` when that port
+exists.
+
+The runs use one zone and one profile entry:
+
+========================= =====================================================
+item                      value
+========================= =====================================================
+channel                   OSR 2.0, PW50/T 2.0, input SNR 22 dB, jitter
+                          0.02 T RMS, speed modulation 0.05 %, no DC offset
+sector                    256-bit 2T preamble, 32-bit sync mark, 4,096
+                          random data bits
+front end zone            zone 1, acquisition mode, the equalizer design for
+                          the channel, loop closed at baud 24
+sync mark window          bauds 200 to 399, Hamming tolerance 6
+detector profile          entry 1 (the zone's TDEST), words from
+                          ``dv/tests/cases/chain_profile_pw200_snr22.txt``,
+                          committed, then PROF_VALID read
+sector seeds              ``100000 * SEED + n + 1`` for sector ``n`` of a run
+========================= =====================================================
+
+The profile is trained as software would train it, with the procedure of
+the training guidance (``ous_det_train.py``), on the stream of the RTL
+front end. ``make chain-profile`` runs the ``chain_train`` test, which
+reads 100 known-data sectors (seed 101) of the same channel and zone
+through ``ous_1r``. It writes the stream sample and the written bit of
+every data bit, and ``ous_chain_profile.py`` turns them into the 25
+profile words of the case file. The file names its generator and command
+in its first lines and is committed with them. In the training run the
+detector has no valid profile, so it delivers every sector as an
+invalid-profile sector, which its scoreboard still checks. It must be made again when
+the front end's zone, the channel or the detector's widths change.
+
+We align each sector with the front end's sync mark stamp. SYNC_INDEX is
+read after the sector, and the output baud of channel bit ``j`` is
+``SYNC_INDEX - m + j``, where ``m`` is the index of the mark's last bit in
+the channel's sector. For example with the 256-bit preamble ``m`` is 287,
+and a stamp of 311 puts bit 0 on baud 24. Where the testbench has placed
+bit 0 of a sector on an NCO instant, it also knows that baud, and the run
+fails if the two disagree. Errors are counted over the 4,096 data bits
+after the mark only, so the preamble and the mark never count, and with
+them the sector's first bauds, which have no branch metrics. A sector
+whose mark is not found cannot be aligned and fails the run. As a
+reference, the front end's tentative bits are counted against the written
+bits in the same way (the slicer errors in the run's log).
+
+The first sector after reset is closed bad by the detector, as every first
+sector after reset is. Its LLRs are computed as for any other sector, so
+its bits are counted.
+
+========================= =====================================================
+target                    what runs
+========================= =====================================================
+``test-chain``            seeds 1 and 2, 8 sectors each, two at a time; each
+                          run passes only with both blocks bit-exact against
+                          their models, every mark found and a BER of at most
+                          1e-2, which only a broken chain reaches (in CI)
+``test-chain-full``       seeds 11 to 18, 125 sectors each, the same checks,
+                          and the BER summed over all runs with its bit count
+                          (outside CI)
+``chain-profile``         the training run and the profile case file
+========================= =====================================================
+
+Both suites print each run's ``MEASURE chain BER`` line and then the sum
+over the runs. A run without its BER line fails the target.
+
 Cover points
 ------------
 
