@@ -194,11 +194,9 @@ therefore shows in the front end's checks and never as a detector
 mismatch. Both blocks are programmed over their own APB ports, and the
 detector's output is ready in 85 % of cycles.
 
-``ous_1r`` has no TDEST output yet, so the testbench drives the detector's
-``s_axis_tdest`` from ``zone_sel``. Every run keeps zone 1 selected from
-before its first sector to its end, so this is the zone of every sector.
-The wire is replaced by the front end's ``axis_tdest`` when that port
-exists.
+The front end's ``axis_tdest`` carries the zone of each sector to the
+detector's ``s_axis_tdest``, which selects the profile entry of the same
+number. Each run checks that every beat of every sector carries zone 1.
 
 The runs use one zone and one profile entry:
 

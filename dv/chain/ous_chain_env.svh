@@ -42,7 +42,7 @@ class ous_chain_env;
       @(det_out_vif.mon_cb);
       if (det_out_vif.mon_cb.tvalid === 1'b1 && det_out_vif.mon_cb.tready === 1'b1) begin
         det_now.add(det_out_vif.mon_cb.tdata, det_out_vif.mon_cb.tuser, det_out_vif.mon_cb.tkeep,
-                    det_sb.cycle);
+                    '0, det_sb.cycle);
         if (det_out_vif.mon_cb.tlast === 1'b1) begin
           det_now.bad = det_out_vif.mon_cb.tuser[OUS_DET_BAD_BIT];
           det_rx.push_back(det_now);

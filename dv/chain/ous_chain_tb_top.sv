@@ -19,8 +19,6 @@ module ous_chain_tb_top;
   ous_axis_if det_out (.clk(clk));
   ous_det_probe_if probe (.clk(clk));
 
-  logic [3:0] fe_tdest;
-
   // One reset for both blocks
   assign det_sys.rst_n = sys.rst_n;
 
@@ -46,12 +44,9 @@ module ous_chain_tb_top;
       .axis_tuser(axis.tuser),
       .axis_tkeep(axis.tkeep),
       .axis_tlast(axis.tlast),
+      .axis_tdest(axis.tdest),
       .irq(sys.irq)
   );
-
-  // The zone select stands in for the stream's TDEST; every chained run
-  // keeps one zone selected for the whole run
-  assign fe_tdest = gate.zone_sel;
 
   ous_det det (
       .clk(clk),
@@ -62,7 +57,7 @@ module ous_chain_tb_top;
       .s_axis_tuser(axis.tuser),
       .s_axis_tkeep(axis.tkeep),
       .s_axis_tlast(axis.tlast),
-      .s_axis_tdest(fe_tdest),
+      .s_axis_tdest(axis.tdest),
       .m_axis_tvalid(det_out.tvalid),
       .m_axis_tready(det_out.tready),
       .m_axis_tdata(det_out.tdata),
@@ -88,7 +83,7 @@ module ous_chain_tb_top;
   assign det_in.tuser  = axis.tuser;
   assign det_in.tkeep  = axis.tkeep;
   assign det_in.tlast  = axis.tlast;
-  assign det_in.tdest  = fe_tdest;
+  assign det_in.tdest  = axis.tdest;
 
   // The front end's sink is never started, and its constructor writes
   // TREADY once, so the detector's ready is copied in procedurally

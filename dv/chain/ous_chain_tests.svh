@@ -118,6 +118,8 @@ class ous_chain_tests extends ous_tests;
     det_rx = chain.det_rx[index];
     expect_equal(det_rx.count(), fe_rx.count(), $sformatf(
                  "sector %0d bauds out of the detector", index));
+    expect_true(fe_rx.dest == ZONE && !fe_rx.dest_mixed, $sformatf(
+                "sector %0d: TDEST %0d, expected zone %0d on every beat", index, fe_rx.dest, ZONE));
     expect_true(info[OUS_SI_SYNC_FOUND], $sformatf("sector %0d: no sync mark found", index));
     if (!info[OUS_SI_SYNC_FOUND]) return;
     offset = int'(sync_index[15:0]) - int'(env.channel.sync_last_bit());
