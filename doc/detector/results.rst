@@ -199,9 +199,9 @@ mark stamp, and the front end's tentative bits in the same way.
 figure, PW50/T 2.0, input SNR 22 dB value                make target
 ================================== ==================== ===================
 sectors, data bits counted         1,000, 4,096,000     ``test-chain-full``
-detector bit errors                33, BER 8.1e-06      ``test-chain-full``
-front end tentative bit errors     10,978, BER 2.7e-03  ``test-chain-full``
-CI set, detector bit errors        1 in 65,536 bits,    ``test-chain``
+detector bit errors                37, BER 9.0e-06      ``test-chain-full``
+front end tentative bit errors     10,805, BER 2.6e-03  ``test-chain-full``
+CI set, detector bit errors        0 in 65,536 bits,    ``test-chain``
                                    below the 1e-2
                                    ceiling
 ================================== ==================== ===================
