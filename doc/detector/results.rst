@@ -211,7 +211,7 @@ testbench channel takes most of its noise as white noise at the ADC, with
 0.02 T RMS of jitter, while the study's channel takes 80 % of its noise
 power from jitter. Its sectors also run with speed modulation and a timing
 loop, and its profile comes from 100 sectors of the RTL stream. The full
-set takes about 11 minutes on 2 cores, and the CI set about 15 seconds.
+set takes about 11 minutes on 2 cores, and the CI set under half a minute.
 
 Model self-test
 ---------------
