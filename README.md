@@ -69,11 +69,11 @@ Release 1.0.
 
 | folder | contents |
 | --- | --- |
-| `rtl/` | Verilog-2005 RTL, `ous_1r.f` and `ous_2r.f` file lists, include files in `rtl/include/` |
-| `dv/` | testbench, reference models, unit testbenches, bound checkers and cover modules (`dv/sva/`), RAM macro models (`dv/macro/`), gate-level benches (`dv/gate/`), mutation table |
+| `rtl/` | Verilog-2005 RTL, `ous_1r.f`, `ous_2r.f` and `ous_det.f` file lists, include files in `rtl/include/` |
+| `dv/` | testbench, reference models, unit testbenches, bound checkers and cover modules (`dv/sva/`), RAM macro models (`dv/macro/`), gate-level benches (`dv/gate/`), mutation tables; the detector's testbench, models and unit benches in `dv/det/`, the chained run in `dv/chain/`, test inputs in `dv/tests/cases/` |
 | `formal/` | proofs of the packer at 4 lanes, the NCO's coast invariant, the zone banks and staging, and the output FIFO |
-| `doc/` | interface and datapath specification, unit notes, design review, verification, timing and layout, results, known issues |
-| `sw/` | C register header `ous_regs.h` |
+| `doc/` | interface and datapath specification, unit notes, design review, verification, timing and layout, results, known issues; the detector's pages in `doc/detector/` |
+| `sw/` | C register headers `ous_regs.h` and `ous_det_regs.h` |
 | `syn/` | timing constraints |
 | `pnr/` | layout settings for the OpenROAD flow scripts and their hooks |
 | `tools/` | the team's simulator, synthesis, router and equivalence commands (see `tools/README.rst`) |
@@ -137,3 +137,59 @@ window are the target harness's programming, described with the studies
 that chose them in `doc/results.rst`. Both tops go through layout whole,
 not unit by unit. Known issues, every missed target with its best figure
 among them, are listed in `doc/known_issues.rst`.
+
+## Soft detector `ous_det`
+
+The first companion of the front end is a soft-output detector with
+pattern-dependent noise prediction, usable alone or chained to the front
+end's stream by wires (its TDEST selects the detector's profile). It runs a
+window-parallel max-log-MAP detector on a 16-state trellis: each sector is
+cut into windows of 128 bauds, and six engines each run a backward and a
+forward radix-4 recursion, two bauds a cycle, with 32 bauds of warm-up on
+either side. Every baud comes out with an 8-bit LLR and its hard decision,
+framed like the input.
+
+```
+ s_axis (8 x 8-bit samples,  -> ous_det_in ------> 6 x ous_det_eng --------> ous_det_out -> m_axis (8 LLRs,
+  TKEEP, TLAST, TDEST)          skid buffer,      branch metrics,          order FIFO,     hard bits,
+                                windows of 128,   backward ACS + beta      packing,        TKEEP, TLAST)
+                                dispatch in turn, LIFO, forward ACS +      8-beat FIFO
+                                order FIFO        LLR unit, 2-window
+                                                  output buffer
+ APB4 -> ous_det_ctl (registers, 16 two-bank profiles, two active sets, loader) -> irq
+```
+
+Features:
+
+- 16-state trellis, branch metric of 8 whitened samples a baud (three
+  taps per class of three bits) and 32 branch means, with a bias per class;
+  modulo state metrics of 12 bits with the bound stated in the
+  specification.
+- Windows of 128 bauds with 32-baud warm-ups, an odd sector padded by one
+  silent baud, and no information carried from one sector to the next.
+- 16 double-buffered profile entries with a commit and valid bits, two
+  active sets shared by consecutive sectors on one profile.
+- Framing rules for empty, odd and malformed sectors, an invalid profile
+  and the first sector after a reset, each closing with the bad flag where
+  the specification says; a per-sector count of saturated LLRs.
+- Register header `sw/ous_det_regs.h`, and a training procedure for the
+  profiles (`doc/detector/training.rst`).
+
+Single targets: `make test-det`, `make test-det-eng`, `make test-det-in`,
+`make test-det-ctl`, `make test-det-model`, `make targets-det`,
+`make test-chain` and `make mutants-det` (in CI); `make synth-det`,
+`make test-det-full`, `make test-det-known`, `make test-det-verilator`,
+`make targets-det-full`, `make study-det-ber`,
+`make study-det-wordlength` and `make test-chain-full` outside it.
+
+| result | figure | make target |
+| --- | --- | --- |
+| RTL against the Python bit-true model | bit-exact in 15 of 15 sectors of the short set | `make targets-det` |
+| bit-true model against the floating-point model at BER 1e-4 (target within 0.2 dB) | 0.00, 0.02 and 0.02 dB at PW50/T 1.6, 2.0 and 2.6 | `make study-det-ber` |
+| gain of PDNP over one class without prediction | 1.02, 1.32 and more than 7.4 dB at PW50/T 1.6, 2.0 and 2.6 | `make study-det-ber` |
+| chained run `ous_1r` into `ous_det`, 22 dB, PW50/T 2.0 | both blocks bit-exact against their models; BER 9.0e-6 (37 errors in 4,096,000 data bits) | `make test-chain-full` |
+| latency, TLAST in to TLAST out, output ready (target at most 200 cycles) | 162 cycles for any sector alone; up to 217 under back-to-back random sectors, missed | `make test-det`, `make test-det-known` |
+| one input beat a cycle with the output ready (target for sectors of two windows or more) | no stall for back-to-back 4,096-baud sectors; shorter sectors stall, missed | `make test-det`, `make test-det-known` |
+
+The misses and the checks not yet run are in `doc/known_issues.rst`.
+
