@@ -82,10 +82,11 @@ Release 1.0.
 ## Running
 
 `make ci` is the test command. It runs lint and the synthesis read-through
-on both tops, the model self-test, the unit tests, the proofs, the
-top-level tests of both tops (also on the RAM macro models), the reduced
-target sets, line, branch and cover-point coverage of both tops, and the
-mutants, side by side within the machine's cores, and ends with the wall
+on the three tops, the model self-tests, the unit tests, the proofs, the
+top-level tests of every top (the front end's also on the RAM macro
+models), the chained run, the reduced target sets, line, branch and
+cover-point coverage of the front end's tops, and the mutants of the front
+end and of the detector's tested units, side by side within the machine's cores, and ends with the wall
 time of each stage and one `N passed, N failed` line. `.ci/run` takes each
 open tool from PATH or installs it from Debian's packages or PyPI, installs
 the Python packages of `dv/model/requirements.txt` when they are missing,
@@ -98,7 +99,8 @@ Single targets include `make lint`, `make elab`, `make test-top`,
 `make test-top-2r`, `make test-top-macro`, `make test-acq`, `make test-itp`,
 `make test-pck`, `make test-model`, `make formal`, `make targets`,
 `make targets-2r`, `make coverage` and `make mutants`. Outside CI:
-`make synth` (both tops), `make pnr` (layout and equivalence of both tops),
+`make synth` (the three tops), `make pnr` (layout and equivalence of the
+front end's two tops),
 `make gate` (gate-level runs of both tops), `make formal-twins` (planted
 faults against the proofs and their checkers), `make targets-full` and
 `make targets-2r-full` (2,000 sectors each), `make targets-lms`,
