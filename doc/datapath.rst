@@ -856,6 +856,9 @@ example, at OSR 1.535 a 112-baud window from baud 0 ends in beat
 ``s + 21``, and the two-reader hand-off beat ``s + 22`` has
 ``b0 = 120``. A jump that skips baud 120 then serves baud 121 first,
 although the deadline of 120 is met. A 96-baud window gives ``b0 = 105``.
+A hand-off that hold defers to a later beat can still have ``b0(t + 1) =
+DL``, and then serve baud ``D + 1`` first when the jump skips a baud.
+Software that needs the bound under hold too sets ``DL`` to ``D - 1``.
 
 Packer and FIFO (ous_pck)
 -------------------------

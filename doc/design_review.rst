@@ -302,7 +302,7 @@ DS-1  One 384-baud sector after an idle    high     Windows are dealt to the eng
       the lowest-numbered engine that               one used, skipping engines that
       could take it, whose forward unit             cannot take a window.
       was busy until about cycle 166, so
-      the sector came out 204 cycles
+      the sector came out about 210 cycles
       after its TLAST beat.
 DS-2  The forward start rule gave one      medium   One rule with the LIFO's real         engine unit bench; engine
       cycle, the schedule table another,            timing, from which the schedule       checker's LIFO assertions
@@ -320,3 +320,45 @@ DS-5  The saturated-LLR count of a sector  low      The last window's count is t
       left out its last window, which is            when the TLAST beat is written.       (SAT_COUNT checked)
       released after the TLAST beat.
 ===== ==================================== ======== ===================================== ==============================
+
+Changes after release 1.0
+-------------------------
+
+The changed specification texts (the stream's TDEST, ACQ_STEP's m, the
+two-reader window rule, the target guidance, and the detector's dispatch,
+two-window output buffer and order FIFO) were read by one reviewer who had
+only the requirements and those texts.
+
+===== ==================================== ======== ===================================== ==============================
+case  failing case                         severity fix                                   covered by
+===== ==================================== ======== ===================================== ==============================
+CR-1  A reset of the front end alone in    medium   The interface specification says      none; a sink reset with the
+      mid-sector: a sink that was not               the sink must be reset with the       block is an integration rule
+      reset joins the dropped sector's              block, or treat a TDEST change
+      beats (TDEST 5) to the next good              inside a packet as a framing
+      sector (TDEST 2) as one packet                error.
+      without the bad flag.
+CR-2  The target guidance said the soft    medium   The guidance says the detector        doc review
+      detector uses the TARGET word and             trains its own means, and the g0
+      made ``g0 > |g1| + |g2|`` a must.                 rule is a slicer-margin should.
+CR-3  ACQ_STEP [30:29] reads 0 without a   low      Not mended; listed in the known       open
+      hand-off, but no timing row says              issues.
+      when it is cleared.
+CR-4  Two readers, OSR 1.535, 96-baud      low      The rule says a deferred hand-off     doc review
+      window, hold on beats s+19 to s+21:           can serve baud D + 1, and DL = D - 1
+      the hand-off on s+22 with b0 = 120            keeps the bound under hold.
+      and m = +1 serves baud 121.
+CR-5  Runs of one-beat sectors of 5 to 8   low      The page gives the engine limit of    ``rate_sweep`` figures
+      bauds cannot go out at one beat a             6 such sectors in 7 or 8 cycles.
+      cycle: each engine takes one per 7
+      or 8 cycles.
+CR-6  The detector page named a no-stall   low      The page states that no bound holds   ``make test-det-known``
+      bound "below" that it never gave.             and that the requirement is missed.   (``rate_sweep``)
+CR-7  The dispatch example gave 204        low      Corrected to about 210.               doc review
+      cycles; the schedule gives 210.
+CR-8  The register timing offsets (``w =   low      Not mended; listed in the known       open
+      e + 36`` and its neighbours) are              issues.
+      those of ``ous_1r``; ``ous_2r`` adds
+      the joint equalizer's 3 cycles.
+===== ==================================== ======== ===================================== ==============================
+

@@ -131,6 +131,12 @@ stale. The zone table RAM is not cleared, but every zone is invalid after
 reset. A read gate that is already high when reset ends counts as a rise,
 and it opens a zone-error sector because the staging is stale.
 
+Because a reset drops the sector in flight without its TLAST beat, a stream
+sink that is not reset with the block would join the beats it already took
+to the next sector, with the next sector's TLAST and bad flag. The sink
+must therefore be reset with the block. A sink that can be left out of the
+reset should treat a change of TDEST inside a packet as a framing error.
+
 APB
 ---
 

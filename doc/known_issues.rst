@@ -222,6 +222,11 @@ Weaknesses
   zone exactly and designs the joint taps from the known reader amplitudes.
   Nothing in the block estimates them, so the figures assume software
   that knows both.
+- The interface specification does not say when ACQ_STEP [30:29] returns
+  to 0 after a sector without a hand-off, and its register timing table
+  gives the offsets of ``ous_1r`` only, while ``ous_2r`` passes the joint
+  equalizer's 3 cycles more on the way to the packer. Both were found by
+  the review of the changed texts (CR-3, CR-8) and are not yet written.
 
 Soft detector
 -------------

@@ -243,7 +243,7 @@ long windows does not leave its long windows always on the same engines.
 The rule is not simply the lowest-numbered engine that can take the window.
 In a 384-baud sector after an idle input, engine 0 can take window 2 (its
 window 0 is closed and it has a free half), but its forward unit is busy
-with window 0 until about cycle 166, so window 2 would come out about 204
+with window 0 until about cycle 166, so window 2 would come out about 210
 cycles after the TLAST beat. Dealt in turn, window 2 goes to engine 2.
 
 Inside an engine the windows go through the backward unit, the forward
@@ -385,9 +385,9 @@ writes its last LLRs in cycle ``x + 154``.
 Latency and throughput
 ----------------------
 
-With the output ready, the detector takes one input beat a cycle without a
-stall for any run of sectors whose lengths are at least the no-stall bound
-below, and for any single sector after an idle input. The latency from a
+With the output ready, the detector takes any single sector after an idle
+input at one beat a cycle, and the runs of back-to-back sectors that stall
+are given below. The latency from a
 sector's TLAST input beat to its TLAST output beat is set by its last two
 windows, because the window before the last one ends its backward pass at
 the sector's end too when the last window has 32 bauds or fewer. The exact
@@ -414,7 +414,9 @@ A sector of 160 bauds or more measures 162 cycles alone whether its last
 window is full (256, 384 or 4,096 bauds) or has 32 bauds or fewer, because
 the window before the last one then ends at the sector's end too.
 
-The no-stall bound is not met yet. Back-to-back sectors of one length from
+No length below 4,096 bauds is free of stalls in every case, so the
+specification states no no-stall bound, and the requirement of one beat a
+cycle for sectors of two windows or more is missed. Back-to-back sectors of one length from
 129 bauds up stall the input for most lengths, on one profile and on two in
 turn alike, and so does the random mix of the ``throughput`` run. The table
 gives the stall cycles of 30 sectors of each length (``make test-det``, run
@@ -459,9 +461,11 @@ and 385 bauds) have not been traced. Under the random lengths of the
 ``latency`` run the worst latency is 217 cycles, above the requirement.
 
 The output unit takes one order entry a cycle, so the output path itself
-adds no bubble at window and sector ends, and runs of one-beat sectors go
-out at one beat a cycle. This does not change any figure above, because
-the stalls come from the engines.
+adds no bubble at window and sector ends. This does not change any figure
+above, because the stalls come from the engines. Runs of one-beat sectors
+are limited by the engines too: a window of 5 to 8 bauds holds its engine
+for 7 or 8 cycles (backward start, its steps, and the forward pass that
+must follow), so six engines take 6 such sectors in 7 or 8 cycles.
 
 Input and output part
 ~~~~~~~~~~~~~~~~~~~~~
