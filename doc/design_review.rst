@@ -340,7 +340,7 @@ CR-1  A reset of the front end alone in    medium   The interface specification 
       without the bad flag.
 CR-2  The target guidance said the soft    medium   The guidance says the detector        doc review
       detector uses the TARGET word and             trains its own means, and the g0
-      made ``g0 > |g1| + |g2|`` a must.                 rule is a slicer-margin should.
+      made a margin rule on g0 a must.              rule is a slicer-margin should.
 CR-3  ACQ_STEP [30:29] reads 0 without a   low      Not mended; listed in the known       open
       hand-off, but no timing row says              issues.
       when it is cleared.
