@@ -13,9 +13,9 @@ prediction. Every figure below names the make target that produced it.
 ============================== ============================ =====================
 target                         figure                       make target
 ============================== ============================ =====================
-bit-exact against the bit-true not run, the detector RTL    ``targets-det``,
-model in every sector          and the replay run are not   ``targets-det-full``
-                               in the tree yet
+bit-exact against the bit-true 15 of 15 sectors of the      ``targets-det``
+model in every sector          short set; the full set is
+                               below
 bit-true model within 0.2 dB   0.00, 0.02 and 0.02 dB at    ``study-det-ber``
 of the float model at BER 1e-4 PW50/T 1.6, 2.0 and 2.6
 PDNP gain over one class       1.02, 1.32 and above 7.4 dB  ``study-det-ber``
@@ -181,9 +181,9 @@ profile, a profile invalidated between sectors, an input bad flag) and
 output ready in 70 % of cycles. The full set has 2,000 sectors of 4,128
 bauds at each PW50, at the float model's BER 1e-4 SNR.
 
-Neither has been run against the RTL. The detector RTL and the replay run
-are not yet in the tree, so both targets fail at the replay step, as they
-must until then.
+The short set is bit-exact in all 15 sectors and 698 output beats. The
+full set's figure is given in the table at the top when its run has ended,
+and the known issues say whether it has.
 
 Chained run
 -----------
@@ -238,3 +238,26 @@ vectorized model, one baud and one branch at a time:
 - training on class-dependent AR(2) noise recovers the predictor and the
   variances;
 - the channel's jitter noise power and the target of its noiseless stream.
+
+Synthesis
+---------
+
+``make synth-det`` synthesizes ``ous_det`` whole at 3.0 ns at the ASAP7
+slow corner, with the RAM wrappers on the platform's macros, under its own
+constraints (``syn/ous_det.sdc``).
+
+======================= ==================================================
+figure                  value
+======================= ==================================================
+cells                   542,786, of them 68,963 registers
+macros                  18 ``fakeregfile_64x64`` (the six beta LIFOs, 3
+                        each) and 4 ``fakeram7_256x32`` (the profile RAM)
+worst setup slack       +9 ps, no negative slack; the latest path is in
+                        the whitening stage of an engine's forward
+                        branch-metric unit
+======================= ==================================================
+
+The detector has not been through layout. The slack is thin, and the
+branch-metric unit's whitening stage and the LIFO read into the LLR unit
+are the paths to watch.
+
