@@ -195,16 +195,16 @@ were bit-exact against their own models. We count the detector's hard
 decisions against the written data bits, aligned by the front end's sync
 mark stamp, and the front end's tentative bits in the same way.
 
-================================== ==================== ===================
+=================================== ==================== ===================
 figure, PW50/T 2.0, input SNR 22 dB value                make target
-================================== ==================== ===================
-sectors, data bits counted         1,000, 4,096,000     ``test-chain-full``
-detector bit errors                37, BER 9.0e-06      ``test-chain-full``
-front end tentative bit errors     10,805, BER 2.6e-03  ``test-chain-full``
-CI set, detector bit errors        0 in 65,536 bits,    ``test-chain``
-                                   below the 1e-2
-                                   ceiling
-================================== ==================== ===================
+=================================== ==================== ===================
+sectors, data bits counted          1,000, 4,096,000     ``test-chain-full``
+detector bit errors                 37, BER 9.0e-06      ``test-chain-full``
+front end tentative bit errors      10,805, BER 2.6e-03  ``test-chain-full``
+CI set, detector bit errors         0 in 65,536 bits,    ``test-chain``
+                                    below the 1e-2
+                                    ceiling
+=================================== ==================== ===================
 
 These figures cannot be set beside the bit error rate table above. The
 testbench channel takes most of its noise as white noise at the ADC, with
