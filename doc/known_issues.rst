@@ -231,12 +231,23 @@ Weaknesses
 Soft detector
 -------------
 
-- ``make targets-det`` and ``make targets-det-full`` (bit-exact RTL
-  against the Python bit-true model through the replay run, and the bit
-  error rates) have not been run on the RTL.
-- The chained run of ``ous_1r`` into ``ous_det`` is not built.
-- Of the engine's 12 mutant rows, 4 are killed by ``make test-det-eng``.
+- ``make targets-det-full`` (2,000 sectors of 4,128 bauds at each of
+  PW50/T 1.6, 2.0 and 2.6 through the RTL against the bit-true model) has
+  not finished; the short set, ``make targets-det``, is bit-exact in all
+  15 sectors.
+- The bit error rate figures are of the Python bit-true model, which the
+  RTL matches bit for bit in the short set and the chained run; the RTL
+  itself has not run the 2,000-sector points.
+- Of the engine's 12 mutant rows, 5 are killed by ``make test-det-eng``.
   Rows 7, 10 and 11 widen a zero pad that the assignment cuts off again,
-  and rows 2, 4, 9 and 12 change only a reset value that no output shows;
-  none of the seven is proved equivalent yet, so the engine's rows are not
-  in CI.
+  and rows 2, 4, 9 and 12 change only the reset value of a register whose
+  value is not used before it is written. They survive the unit bench, as
+  equivalent rows must, but their equivalence proofs (``make
+  mutant-prove-det``) had not finished, so the engine's rows are not in
+  CI. Row 21 of the output unit (the reset value of the engine number of
+  a sector's last window) survives ``make test-det`` and is not proved
+  equivalent at the unit's ports, because an end entry with a tail and no
+  window before it, which the input unit never sends, would show it; it is
+  not yet waived either, so the output unit's rows are not in CI.
+- The detector has not been laid out; its synthesis meets 3.0 ns with
+  +9 ps (``make synth-det``).
