@@ -154,7 +154,7 @@ include dv/chain/chain.mk
 # Deliberate test bugs of the detector, the rows of the units whose own
 # tests pass: make mutants-det DET_MUTANT_UNITS=ous_det_eng
 DET_MUTANT_TABLE := dv/mutants/det_mutants.tsv
-DET_MUTANT_UNITS ?= ous_det_ctl,ous_det_in
+DET_MUTANT_UNITS ?= ous_det_ctl,ous_det_in,ous_det_out
 
 .PHONY: mutants-det
 mutants-det:

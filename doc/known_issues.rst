@@ -245,9 +245,8 @@ Soft detector
   equivalent rows must, but their equivalence proofs (``make
   mutant-prove-det``) had not finished, so the engine's rows are not in
   CI. Row 21 of the output unit (the reset value of the engine number of
-  a sector's last window) survives ``make test-det`` and is not proved
-  equivalent at the unit's ports, because an end entry with a tail and no
-  window before it, which the input unit never sends, would show it; it is
-  not yet waived either, so the output unit's rows are not in CI.
+  a sector's last window) is waived as equivalent at the top's ports; the
+  unit's own ports can show it, for an end entry with a tail and no window
+  before it, which the input unit never sends.
 - The detector has not been laid out; its synthesis meets 3.0 ns with
   +9 ps (``make synth-det``).
