@@ -2,6 +2,9 @@
 
 module ous_chan_dump;
 
+  // Beats after the last bit, as the target bench keeps its gate open
+  localparam longint TAIL_BEATS = 12;
+
   `include "ous_channel.svh"
   `include "ous_tgt_sector.svh"
 
@@ -37,7 +40,7 @@ module ous_chan_dump;
       fd = $fopen($sformatf("%s/sector_%0d.txt", out_dir, s.id), "w");
       if (fd == 0) $fatal(1, "cannot write into %s", out_dir);
       s.dump_channel(fd, ch, first);
-      last = longint'($rtoi(ch.get_instant(ch.num_bits() - 1))) / 8 + 8;
+      last = longint'($rtoi(ch.get_instant(ch.num_bits() - 1))) / 8 + TAIL_BEATS;
       while (beat <= last) begin
         adc = ch.next_beat();
         $fdisplay(fd, "adc %0d %012h", beat - first, adc);

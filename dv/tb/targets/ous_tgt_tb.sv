@@ -231,7 +231,6 @@ module ous_tgt_tb;
       wait_beats(4);
       rst_n <= 1'b1;
       wait_beats(8);
-      s.apply(channel);
       load_globals(s);
       load_zone(s);
 
@@ -243,7 +242,14 @@ module ous_tgt_tb;
       beat1_log.delete();
       stream_log.delete();
       ous_instant_pkg::log.delete();
-      gate_beat = adc_count + HISTORY_BEATS + 2;
+
+      // The sector is drawn right after its reseed, and its first history
+      // beat is the next one out, as in the channel dump. The draws then
+      // match that bench whatever the register loads cost, and the studies
+      // on channel dumps see the same sectors as this bench.
+      @(negedge clk);
+      s.apply(channel);
+      gate_beat = adc_count + HISTORY_BEATS;
       channel.start_sector(gate_beat * 8 + longint'(s.lead));
       gate_end = longint'($rtoi(channel.get_instant(channel.num_bits() - 1))) / 8 + TAIL_BEATS;
       record_start = gate_beat - HISTORY_BEATS;
