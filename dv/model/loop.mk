@@ -14,7 +14,7 @@ LOOP_AIDED ?= 0
 
 study-loop:
 	@rm -rf $(LOOP_DIR) && mkdir -p $(LOOP_DIR)/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(LOOP_SECTORS) --seed $(LOOP_SEED) --bypass $(LOOP_BYPASS) --readers $(LOOP_READERS) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py targets $(TGT_DESIGN_OPT) --count $(LOOP_SECTORS) --seed $(LOOP_SEED) --bypass $(LOOP_BYPASS) --readers $(LOOP_READERS) \
 	  --chunks $(LOOP_CHUNKS) --jobs $(TGT_JOBS) --list $(LOOP_DIR)/sectors.txt --designs $(LOOP_DIR)/designs.json
 	@set -e; pids=""; \
 	for list in $(LOOP_DIR)/sectors*.txt; do \
@@ -37,7 +37,7 @@ SLIP_SECTORS ?= 200
 
 study-slips:
 	@rm -rf $(SLIP_DIR) && mkdir -p $(SLIP_DIR)/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(SLIP_SECTORS) --seed $(SLIP_SEED) --bypass $(TGT_BYPASS) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py targets $(TGT_DESIGN_OPT) --count $(SLIP_SECTORS) --seed $(SLIP_SEED) --bypass $(TGT_BYPASS) \
 	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(SLIP_DIR)/sectors.txt --designs $(SLIP_DIR)/designs.json
 	@set -e; pids=""; \
 	for list in $(SLIP_DIR)/sectors*.txt; do \

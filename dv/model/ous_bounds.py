@@ -10,6 +10,7 @@ import numpy as np
 import ous_common as oc
 
 PEAK_LSB = 16.0
+SNR_DB = 16.0
 PW50_SET = (1.6, 2.0, 2.6)
 
 
@@ -59,6 +60,31 @@ def bounds(pw50_t, snr_db, window, settle=0, baud=None, peak=PEAK_LSB):
     if baud is not None:
         result["phase_baud"] = phase_at(baud - settle - n / 2.0)
     return result
+
+
+def matched_filter_bound(pw50_t, snr):
+    """SNR of one bit's response through its matched filter, as a ratio.
+
+    The bit response has the spectrum
+    peak (pi PW50 / 2) exp(-pi PW50 |f|) sin(pi f T), and the white noise has
+    a density of peak^2 T / SNR by the definition of input SNR, so the bound
+    is SNR pi w / (8 (w^2 + 1)) with w = PW50/T.
+    """
+    return snr * math.pi * pw50_t / (8.0 * (pw50_t * pw50_t + 1.0))
+
+
+def dfe_bound(pw50_t, snr, images=60, points=20001):
+    """Slicer SNR of the ideal unbiased MMSE-DFE, as a ratio.
+
+    exp of the mean of ln(1 + S(f)) over the Nyquist band, less 1, where S is
+    the folded signal spectrum over the noise density.
+    """
+    f = np.linspace(-0.5, 0.5, points)
+    folded = np.zeros(points)
+    for k in range(-images, images + 1):
+        g = f + k
+        folded += (math.pi * pw50_t / 2.0) ** 2 * np.exp(-2.0 * math.pi * pw50_t * np.abs(g)) * np.sin(math.pi * g) ** 2
+    return math.exp(np.trapezoid(np.log1p(snr * folded), f)) - 1.0
 
 
 def simulate(pw50_t, snr_db, window, trials, seed=1):

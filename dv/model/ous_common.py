@@ -74,20 +74,35 @@ def noise_variance(peak, snr_db, spb):
     return peak * peak / 10.0 ** (snr_db / 10.0) * spb
 
 
-def design_equalizer(osr, pw50_t, peak, snr_db, delays=None):
-    """MMSE 16-tap FSE and 3-tap target with a DC null and g0 as reference.
+# Target forms of the zone design. Each keeps g0 at 1 before scaling. "whole"
+# adds the DC null and picks the decision delay by the error over the whole
+# target's energy, "monic-null" adds the DC null and picks it by the error
+# against g0 alone, which is the slicer's margin, and "monic" drops the null.
+TARGET_FORMS = ("whole", "monic-null", "monic")
+TARGET_FORM = "whole"
+
+
+def design_equalizer(osr, pw50_t, peak, snr_db, delays=None, form=None):
+    """MMSE 16-tap FSE and 3-tap target with g0 as reference.
 
     The FSE is treated as a continuous filter on the readback, so the design
     holds at every sampling phase. Returns the delay (samples), the target
     and the taps, both scaled so that the largest tap is 500/256.
     """
+    form = TARGET_FORM if form is None else form
+    if form not in TARGET_FORMS:
+        raise ValueError("unknown target form %r" % form)
     period = osr
     pw50 = pw50_t * osr
     sigma2 = noise_variance(peak, snr_db, osr)
     bits = np.arange(-400, 400)
     taps = np.arange(FSE_TAPS)
-    constraint = np.array([[1.0, 0.0, 0.0], [1.0, 1.0, 1.0]])
-    rhs = np.array([1.0, 0.0])
+    if form == "monic":
+        constraint = np.array([[1.0, 0.0, 0.0]])
+        rhs = np.array([1.0])
+    else:
+        constraint = np.array([[1.0, 0.0, 0.0], [1.0, 1.0, 1.0]])
+        rhs = np.array([1.0, 0.0])
     if delays is None:
         delays = np.arange(2.0, 14.0, 0.125)
     best = None
@@ -98,12 +113,30 @@ def design_equalizer(osr, pw50_t, peak, snr_db, delays=None):
         error = np.eye(3) - cross.T @ linalg.solve(corr, cross, assume_a="pos")
         inv = np.linalg.inv(error)
         target = inv @ constraint.T @ np.linalg.solve(constraint @ inv @ constraint.T, rhs)
-        mse = target @ error @ target / (target @ target)
+        mse = target @ error @ target
+        if form == "whole":
+            mse /= target @ target
         if best is None or mse < best[0]:
             best = (mse, delay, target, linalg.solve(corr, cross @ target, assume_a="pos"))
     _, delay, target, coef = best
     scale = 500.0 / TAP_SCALE / np.abs(coef).max()
     return delay, target * scale, coef * scale
+
+
+def design_error(osr, pw50_t, peak, snr_db, delay, target):
+    """Mean-square error of the equalizer against the target at one delay,
+    over g0 squared, for the unscaled design (g0 = 1)."""
+    period = osr
+    pw50 = pw50_t * osr
+    sigma2 = noise_variance(peak, snr_db, osr)
+    bits = np.arange(-400, 400)
+    taps = np.arange(FSE_TAPS)
+    target = np.asarray(target, dtype=float) / float(target[0])
+    resp = FE_SCALE * peak * bit_response(delay - taps[:, None] + bits[None, :] * period, period, pw50)
+    corr = resp @ resp.T + FE_SCALE**2 * (sigma2 + 1.0 / 12.0) * np.eye(FSE_TAPS)
+    cross = np.stack([FE_SCALE * peak * bit_response(delay - taps + i * period, period, pw50) for i in range(3)], 1)
+    error = np.eye(3) - cross.T @ linalg.solve(corr, cross, assume_a="pos")
+    return float(target @ error @ target)
 
 
 def ted_gain(osr, pw50_t, peak, delay, target, coef, preamble=False):
@@ -295,14 +328,14 @@ def two_reader_window(rstep, settle):
 
 
 def make_zone(osr_milli, pw50_centi, peak, snr_db, handoff, gears, step_ratio=1.0, bypass=False, acq=None,
-              offsets=(0, 0), gains=None):
+              offsets=(0, 0), gains=None, form=None):
     """The 32 zone words of one sector and the design facts the model needs.
 
     With reader amplitudes in gains, the joint taps are the 2x5 design for
     them; otherwise reader 0 passes alone.
     """
     osr = osr_milli / 1000.0
-    delay, target, coef = design_equalizer(osr, pw50_centi / 100.0, peak, snr_db)
+    delay, target, coef = design_equalizer(osr, pw50_centi / 100.0, peak, snr_db, form=form)
     tap_codes = np.clip(np.round(coef * TAP_SCALE), TAP_MIN, TAP_MAX).astype(int)
     target_codes = np.clip(np.round(target), -512, 511).astype(int)
     jeq = None

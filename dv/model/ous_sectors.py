@@ -25,6 +25,7 @@ HANDOFF = 16
 RESIDUAL_PPM = 100
 
 OSR_SET = (1250, 2000, 3330)
+BOUNDS_PW50 = (160, 200, 260)
 SNR_SWEEP = (16.0, 19.0, 22.0)
 
 # Second reader of the ous_2r sets: offsets of both readers up to the
@@ -94,7 +95,7 @@ def preamble_lead(delay, osr_milli, draw):
 
 
 def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, draw, snr=None, speed=None, bypass=False, acq=None, lms=None,
-                  reader=None, freq_limit=None):
+                  reader=None, freq_limit=None, form=None):
     snr = SNR_DB if snr is None else snr
     speed = SPEED_PPM if speed is None else speed
     reader = dict(oc.READER_DEFAULTS, **(reader or {}))
@@ -103,7 +104,8 @@ def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, draw, snr=None,
     if reader["readers"] > 1:
         offsets = (reader["offset0"], reader["offset1"])
         gains = (reader["gain0_milli"] / 1000.0, reader["gain1_milli"] / 1000.0)
-    words, design = oc.make_zone(osr, pw50, PEAK_LSB, snr, HANDOFF, LOOP["gears"], step_ratio, bypass, acq, offsets, gains)
+    words, design = oc.make_zone(osr, pw50, PEAK_LSB, snr, HANDOFF, LOOP["gears"], step_ratio, bypass, acq, offsets, gains,
+                                 form)
     lead = preamble_lead(design["delay"], osr, draw)
     words, design["shifts"] = program_loop(words, design, osr, pw50, readers=reader["readers"])
     if lms is not None:
@@ -136,6 +138,7 @@ def sector_record(sid, seed, osr, pw50, freq, clock, step_ratio, draw, snr=None,
         "step_ratio": step_ratio,
         "shifts": design["shifts"],
         "seed": seed,
+        "form": form or oc.TARGET_FORM,
     }
     return sector, words, info
 
@@ -167,7 +170,8 @@ def reader_draw(rng, readers):
     }
 
 
-def target_set(count, seed, reduced, jobs=1, bypass=False, snr=None, acq=None, lms=None, readers=1, freq_limit=None):
+def target_set(count, seed, reduced, jobs=1, bypass=False, snr=None, acq=None, lms=None, readers=1, freq_limit=None,
+               form=None, pw50_set=None):
     """Random sectors; the reduced set cycles the three OSR corners.
 
     The reader draws come from a generator of their own, so a two-reader set
@@ -182,6 +186,9 @@ def target_set(count, seed, reduced, jobs=1, bypass=False, snr=None, acq=None, l
         else:
             osr = int(rng.integers(1250, 3331))
         pw50 = int(rng.integers(160, 261))
+        if pw50_set:
+            osr = OSR_SET[sid % len(OSR_SET)]
+            pw50 = pw50_set[sid // len(OSR_SET) % len(pw50_set)]
         freq = int(rng.integers(-2500, 2501))
         clock = int(rng.integers(-500, 501))
         residual = rng.uniform(-RESIDUAL_PPM, RESIDUAL_PPM) * 1e-6
@@ -189,14 +196,14 @@ def target_set(count, seed, reduced, jobs=1, bypass=False, snr=None, acq=None, l
         step_ratio = (1.0 + residual) / (1.0 + freq * 1e-6) if bypass else 1.0
         reader = reader_draw(reader_rng, readers)
         calls.append((sid, seed * 100000 + sid, osr, pw50, freq, clock, step_ratio, draw, snr, None, bypass, acq, lms, reader,
-                      freq_limit))
+                      freq_limit, form))
     if jobs > 1:
         with ProcessPoolExecutor(jobs) as pool:
             return list(pool.map(_record, calls, chunksize=16))
     return [_record(call) for call in calls]
 
 
-def ppm_set(per_point, seed, bypass=False, readers=1):
+def ppm_set(per_point, seed, bypass=False, readers=1, form=None):
     """Clock offset sweep at a nominal zone step, no written frequency offset."""
     rng = np.random.default_rng(seed)
     reader_rng = np.random.default_rng(seed + 7919)
@@ -209,16 +216,16 @@ def ppm_set(per_point, seed, bypass=False, readers=1):
                 draw = int(rng.integers(32, 64))
                 reader = reader_draw(reader_rng, readers)
                 records.append(sector_record(sid, seed * 100000 + sid, osr, pw50, 0, ppm, 1.0, draw, speed=0, bypass=bypass,
-                                             reader=reader))
+                                             reader=reader, form=form))
                 sid += 1
     return records
 
 
-def snr_set(per_point, seed, bypass=False, jobs=1):
+def snr_set(per_point, seed, bypass=False, jobs=1, form=None):
     """The reduced set's draws at each input SNR of SNR_SWEEP."""
     records = []
     for index, snr in enumerate(SNR_SWEEP):
-        for sector, words, info in target_set(per_point, seed + index, True, jobs, bypass, snr):
+        for sector, words, info in target_set(per_point, seed + index, True, jobs, bypass, snr, form=form):
             sector = dict(sector, id=sector["id"] + index * per_point)
             records.append((sector, words, dict(info, snr=snr)))
     return records
@@ -240,7 +247,7 @@ def write(records, list_path, design_path, chunks=1):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("kind", choices=("targets", "reduced", "ppm", "snr"))
+    parser.add_argument("kind", choices=("targets", "reduced", "ppm", "snr", "bounds"))
     parser.add_argument("--count", type=int, default=12)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--list", required=True)
@@ -253,6 +260,7 @@ def main():
     parser.add_argument("--lms", type=int, help="enable LMS in every zone with this step shift")
     parser.add_argument("--readers", type=int, choices=(1, 2), default=1)
     parser.add_argument("--freq-limit", type=int, help="enable FREQ_LIM in every zone at this many ppm of the zone step")
+    parser.add_argument("--design", choices=oc.TARGET_FORMS, default=oc.TARGET_FORM, help="target form of the zone design")
     args = parser.parse_args()
     bypass = bool(args.bypass)
     acq = tuple(int(v) for v in args.acq.split(",")) if args.acq else None
@@ -260,12 +268,17 @@ def main():
         print("error: --acq takes settle,window,lag")
         return 1
     if args.kind == "ppm":
-        records = ppm_set(args.count, args.seed, bypass, args.readers)
+        records = ppm_set(args.count, args.seed, bypass, args.readers, args.design)
     elif args.kind == "snr":
-        records = snr_set(args.count, args.seed, bypass, args.jobs)
+        records = snr_set(args.count, args.seed, bypass, args.jobs, args.design)
+    elif args.kind == "bounds":
+        # count sectors at each PW50 of the bounds and each OSR corner
+        points = len(BOUNDS_PW50) * len(OSR_SET)
+        records = target_set(args.count * points, args.seed, True, args.jobs, bypass, form=args.design,
+                             pw50_set=BOUNDS_PW50)
     else:
         records = target_set(args.count, args.seed, args.kind == "reduced", args.jobs, bypass, acq=acq,
-                             lms=args.lms, readers=args.readers, freq_limit=args.freq_limit)
+                             lms=args.lms, readers=args.readers, freq_limit=args.freq_limit, form=args.design)
     if args.only is not None:
         records = [r for r in records if r[0]["id"] == args.only]
         if not records:

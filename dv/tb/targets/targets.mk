@@ -13,6 +13,11 @@ TGT_WL_SECTORS ?= 18
 TGT_BYPASS ?= 0
 # settle,window,lag of acquisition in place of the harness values, for example 8,96,3
 TGT_ACQ ?=
+# Target form of the zone design in place of the harness's, for example whole
+TGT_DESIGN ?=
+TGT_DESIGN_OPT = $(if $(TGT_DESIGN),--design $(TGT_DESIGN))
+# Sectors at each PW50/T and OSR corner of the decision study
+TGT_BOUNDS_PER_POINT ?= 4
 
 TGT_BENCH := dv/tb/targets/targets.f
 TGT_BENCH_2R := dv/tb/targets/targets_2r.f
@@ -52,7 +57,7 @@ endef
 
 targets:
 	@rm -rf $(TGT_DIR)/reduced && mkdir -p $(TGT_DIR)/reduced/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" $(if $(TGT_FLIM),--freq-limit $(TGT_FLIM)) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced $(TGT_DESIGN_OPT) --count $(TGT_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" $(if $(TGT_FLIM),--freq-limit $(TGT_FLIM)) \
 	  $(if $(TGT_LMS),--lms $(TGT_LMS)) \
 	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/reduced/sectors.txt --designs $(TGT_DIR)/reduced/designs.json
 	$(call tgt_bench,$(TGT_DIR)/reduced)
@@ -70,7 +75,7 @@ targets-lms:
 # holds for targets-2r-full.
 targets-full:
 	@rm -rf $(TGT_DIR)/full && mkdir -p $(TGT_DIR)/full/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --count $(TGT_FULL_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" $(if $(TGT_FLIM),--freq-limit $(TGT_FLIM)) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py targets $(TGT_DESIGN_OPT) --count $(TGT_FULL_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" $(if $(TGT_FLIM),--freq-limit $(TGT_FLIM)) \
 	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/full/sectors.txt --designs $(TGT_DIR)/full/designs.json
 	$(call tgt_bench,$(TGT_DIR)/full)
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/full/dump \
@@ -79,7 +84,7 @@ targets-full:
 
 targets-2r:
 	@rm -rf $(TGT_DIR)/reduced_2r && mkdir -p $(TGT_DIR)/reduced_2r/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --readers 2 --count $(TGT2_SECTORS) --seed $(TGT_SEED) --bypass $(TGT2_BYPASS) $(if $(TGT2_LMS),--lms $(TGT2_LMS)) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced $(TGT_DESIGN_OPT) --readers 2 --count $(TGT2_SECTORS) --seed $(TGT_SEED) --bypass $(TGT2_BYPASS) $(if $(TGT2_LMS),--lms $(TGT2_LMS)) \
 	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/reduced_2r/sectors.txt --designs $(TGT_DIR)/reduced_2r/designs.json
 	$(call tgt_bench,$(TGT_DIR)/reduced_2r,$(TGT_BENCH_2R))
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/reduced_2r/dump \
@@ -93,7 +98,7 @@ targets-2r-acq:
 
 targets-2r-full:
 	@rm -rf $(TGT_DIR)/full_2r && mkdir -p $(TGT_DIR)/full_2r/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py targets --readers 2 --count $(TGT2_FULL_SECTORS) --seed $(TGT_SEED) --bypass $(TGT2_BYPASS) $(if $(TGT2_LMS),--lms $(TGT2_LMS)) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py targets $(TGT_DESIGN_OPT) --readers 2 --count $(TGT2_FULL_SECTORS) --seed $(TGT_SEED) --bypass $(TGT2_BYPASS) $(if $(TGT2_LMS),--lms $(TGT2_LMS)) \
 	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/full_2r/sectors.txt --designs $(TGT_DIR)/full_2r/designs.json
 	$(call tgt_bench,$(TGT_DIR)/full_2r,$(TGT_BENCH_2R))
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_targets.py $(TGT_DIR)/full_2r/dump \
@@ -103,7 +108,7 @@ targets-2r-full:
 # The reduced two-reader set through the bit-true Python datapath
 targets-2r-model:
 	@rm -rf $(TGT_MODEL_DIR)/targets_2r && mkdir -p $(TGT_MODEL_DIR)/targets_2r/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --readers 2 --count $(TGT2_SECTORS) --seed $(TGT_SEED) --bypass $(TGT2_BYPASS) $(if $(TGT2_LMS),--lms $(TGT2_LMS)) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced $(TGT_DESIGN_OPT) --readers 2 --count $(TGT2_SECTORS) --seed $(TGT_SEED) --bypass $(TGT2_BYPASS) $(if $(TGT2_LMS),--lms $(TGT2_LMS)) \
 	  --list $(TGT_MODEL_DIR)/targets_2r/sectors.txt --designs $(TGT_MODEL_DIR)/targets_2r/designs.json
 	@$(call sim_run,$(TGT_CHANNEL),ous_chan_dump,$(TGT_SEED),+sectors=$(TGT_MODEL_DIR)/targets_2r/sectors.txt +out=$(TGT_MODEL_DIR)/targets_2r/dump) \
 	  > $(TGT_MODEL_DIR)/targets_2r/sim.log 2>&1 || { tail -20 $(TGT_MODEL_DIR)/targets_2r/sim.log; exit 1; }
@@ -114,7 +119,7 @@ targets-2r-model:
 # The reduced set through the bit-true Python datapath instead of the RTL
 targets-model:
 	@rm -rf $(TGT_MODEL_DIR)/targets && mkdir -p $(TGT_MODEL_DIR)/targets/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" $(if $(TGT_FLIM),--freq-limit $(TGT_FLIM)) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced $(TGT_DESIGN_OPT) --count $(TGT_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" $(if $(TGT_FLIM),--freq-limit $(TGT_FLIM)) \
 	  --list $(TGT_MODEL_DIR)/targets/sectors.txt --designs $(TGT_MODEL_DIR)/targets/designs.json
 	@$(call sim_run,$(TGT_CHANNEL),ous_chan_dump,$(TGT_SEED),+sectors=$(TGT_MODEL_DIR)/targets/sectors.txt +out=$(TGT_MODEL_DIR)/targets/dump) \
 	  > $(TGT_MODEL_DIR)/targets/sim.log 2>&1 || { tail -20 $(TGT_MODEL_DIR)/targets/sim.log; exit 1; }
@@ -124,7 +129,7 @@ targets-model:
 
 study-ppm:
 	@rm -rf $(TGT_DIR)/ppm && mkdir -p $(TGT_DIR)/ppm/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py ppm --count $(TGT_PPM_PER_POINT) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py ppm $(TGT_DESIGN_OPT) --count $(TGT_PPM_PER_POINT) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) \
 	  --chunks $(TGT_JOBS) --list $(TGT_DIR)/ppm/sectors.txt --designs $(TGT_DIR)/ppm/designs.json
 	$(call tgt_bench,$(TGT_DIR)/ppm)
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_study.py ppm $(TGT_DIR)/ppm/dump \
@@ -134,7 +139,7 @@ study-ppm:
 	  --designs $(TGT_DIR)/ppm/designs.json --jobs $(TGT_JOBS) \
 	  --summary $(TGT_DIR)/ppm/summary_model.json | tee $(TGT_DIR)/ppm/report_model.txt
 	@rm -rf $(TGT_DIR)/snr && mkdir -p $(TGT_DIR)/snr/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py snr --count $(TGT_SNR_PER_POINT) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py snr $(TGT_DESIGN_OPT) --count $(TGT_SNR_PER_POINT) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) \
 	  --chunks $(TGT_JOBS) --jobs $(TGT_JOBS) --list $(TGT_DIR)/snr/sectors.txt --designs $(TGT_DIR)/snr/designs.json
 	$(call tgt_bench,$(TGT_DIR)/snr)
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_study.py snr $(TGT_DIR)/snr/dump \
@@ -143,7 +148,7 @@ study-ppm:
 
 study-ppm-2r:
 	@rm -rf $(TGT_DIR)/ppm_2r && mkdir -p $(TGT_DIR)/ppm_2r/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py ppm --readers 2 --count $(TGT_PPM_PER_POINT) --seed $(TGT_SEED) --bypass $(TGT2_BYPASS) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py ppm $(TGT_DESIGN_OPT) --readers 2 --count $(TGT_PPM_PER_POINT) --seed $(TGT_SEED) --bypass $(TGT2_BYPASS) \
 	  --chunks $(TGT_JOBS) --list $(TGT_DIR)/ppm_2r/sectors.txt --designs $(TGT_DIR)/ppm_2r/designs.json
 	$(call tgt_bench,$(TGT_DIR)/ppm_2r,$(TGT_BENCH_2R))
 	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_study.py ppm $(TGT_DIR)/ppm_2r/dump \
@@ -152,7 +157,7 @@ study-ppm-2r:
 
 study-wordlength:
 	@rm -rf $(TGT_MODEL_DIR)/wordlength && mkdir -p $(TGT_MODEL_DIR)/wordlength/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced --count $(TGT_WL_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py reduced $(TGT_DESIGN_OPT) --count $(TGT_WL_SECTORS) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) \
 	  --list $(TGT_MODEL_DIR)/wordlength/sectors.txt --designs $(TGT_MODEL_DIR)/wordlength/designs.json
 	@$(call sim_run,$(TGT_CHANNEL),ous_chan_dump,$(TGT_SEED),+sectors=$(TGT_MODEL_DIR)/wordlength/sectors.txt +out=$(TGT_MODEL_DIR)/wordlength/dump) \
 	  > $(TGT_MODEL_DIR)/wordlength/sim.log 2>&1 || { tail -20 $(TGT_MODEL_DIR)/wordlength/sim.log; exit 1; }
@@ -160,10 +165,24 @@ study-wordlength:
 	  --designs $(TGT_MODEL_DIR)/wordlength/designs.json --expect $(TGT_WL_SECTORS) --jobs $(TGT_JOBS) \
 	  --summary $(TGT_MODEL_DIR)/wordlength/summary.json | tee $(TGT_MODEL_DIR)/wordlength/report.txt
 
-# Cramer-Rao bounds of acquisition over the harness window and a shorter one
+# Cramer-Rao bounds of acquisition over the harness window and a shorter one,
+# then the channel's bounds on decisions beside the slicer's decision errors
+# at the true instants for every target form
 study-bounds:
 	@$(TGT_PYTHON) dv/model/ous_bounds.py --snr 16 19 22
 	@$(TGT_PYTHON) dv/model/ous_bounds.py --window 96 --settle 8 --snr 16
+	@rm -rf $(TGT_MODEL_DIR)/bounds && mkdir -p $(TGT_MODEL_DIR)/bounds/dump
+	@$(TGT_PYTHON) dv/model/ous_sectors.py bounds $(TGT_DESIGN_OPT) --count $(TGT_BOUNDS_PER_POINT) --seed $(TGT_SEED) --jobs $(TGT_JOBS) \
+	  --chunks $(TGT_JOBS) --list $(TGT_MODEL_DIR)/bounds/sectors.txt --designs $(TGT_MODEL_DIR)/bounds/designs.json
+	@set -e; pids=""; \
+	for list in $(TGT_MODEL_DIR)/bounds/sectors*.txt; do \
+	  part=$$(basename $$list .txt); \
+	  ( $(call sim_run,$(TGT_CHANNEL),ous_chan_dump,$(TGT_SEED),+sectors=$$list +out=$(TGT_MODEL_DIR)/bounds/dump) > $(TGT_MODEL_DIR)/bounds/$$part.log 2>&1 \
+	    || { echo "channel failed on $$list"; tail -20 $(TGT_MODEL_DIR)/bounds/$$part.log; exit 1; } ) & pids="$$pids $$!"; \
+	done; \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
+	@set -o pipefail; $(TGT_PYTHON) dv/model/ous_decisions.py $(TGT_MODEL_DIR)/bounds/dump --expect $$((9 * $(TGT_BOUNDS_PER_POINT))) \
+	  --jobs $(TGT_JOBS) --summary $(TGT_MODEL_DIR)/bounds/summary.json | tee $(TGT_MODEL_DIR)/bounds/report.txt
 
 # Channel, model and measurement checked on channel-only dumps
 targets-selftest:
@@ -191,7 +210,7 @@ TGT_SET_COUNT = $(if $(filter full,$(TGT_SET)),$(TGT_FULL_SECTORS),$(TGT_SECTORS
 
 targets-replay:
 	@rm -rf $(TGT_DIR)/replay && mkdir -p $(TGT_DIR)/replay/dump
-	@$(TGT_PYTHON) dv/model/ous_sectors.py $(if $(filter full,$(TGT_SET)),targets,reduced) \
+	@$(TGT_PYTHON) dv/model/ous_sectors.py $(if $(filter full,$(TGT_SET)),targets,reduced) $(TGT_DESIGN_OPT) \
 	  --count $(TGT_SET_COUNT) --seed $(TGT_SEED) --bypass $(TGT_BYPASS) --acq "$(TGT_ACQ)" $(if $(TGT_FLIM),--freq-limit $(TGT_FLIM)) --jobs $(TGT_JOBS) --only $(TGT_ID) \
 	  --list $(TGT_DIR)/replay/sectors.txt --designs $(TGT_DIR)/replay/designs.json
 	$(call tgt_bench,$(TGT_DIR)/replay)
