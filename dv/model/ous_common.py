@@ -78,8 +78,10 @@ def noise_variance(peak, snr_db, spb):
 # adds the DC null and picks the decision delay by the error over the whole
 # target's energy, "monic-null" adds the DC null and picks it by the error
 # against g0 alone, which is the slicer's margin, and "monic" drops the null.
+# The harness takes the monic form because its slicer errs least and its
+# sectors slip least (make study-bounds, make targets-full TGT_DESIGN=...).
 TARGET_FORMS = ("whole", "monic-null", "monic")
-TARGET_FORM = "whole"
+TARGET_FORM = "monic"
 
 
 def design_equalizer(osr, pw50_t, peak, snr_db, delays=None, form=None):
