@@ -454,6 +454,42 @@ A late sampling phase gives a negative sum, so a positive gain pulls the
 instants earlier and lowers the step. Changing gear changes only ``kp`` and
 ``ki``, so the phase stays continuous.
 
+Choosing the target
+~~~~~~~~~~~~~~~~~~~
+
+The slicer compares ``z_k - g1 a_(k-1) - g2 a_(k-2)`` with 0, so the margin
+of every decision is ``g0`` alone, and ``g1`` and ``g2`` only cancel the two
+bauds before it. Software should therefore design the equalizer taps and the
+target together for the least mean-square error with ``g0`` held at 1 (a
+monic target), without a DC null, and take the decision delay that gives the
+least error against ``g0``. It then scales the taps and the target by the
+same factor, so that the largest equalizer tap is 500 (in FSE_TAP units).
+For example, at PW50/T 2.6 and OSR 2.00 at 16 dB this gives a target of
+141, 22, -49 at a delay of 7.875 samples, where the earlier design with a
+DC null gave 93, -23, -70. Decisions at the true instants are then wrong in
+8 % of data bits instead of 14 %, and over 2,000 sectors with acquisition
+in front 75 sectors slip instead of 529 (results page, Decisions and the
+target).
+
+The soft detector that follows the block uses the same TARGET word, and
+builds its means from the target's noiseless outputs
+``d = g0 a_k + g1 a_(k-1) + g2 a_(k-2)``. These are in units of the
+interpolator output, and the stream carries ``sat_8(round_2(z))``, so the
+mean of a bit pattern is ``d / 4`` in LSB of the stream sample. The target
+of a zone must therefore satisfy the following.
+
+- It has exactly the three taps that the slicer uses, with
+  ``g0 > |g1| + |g2|``, so that every noiseless output has the sign of
+  ``a_k``. The monic design above keeps a margin of at least 44 codes
+  over PW50/T 1.6 to 2.6 and OSR 1.25 to 3.33.
+- It keeps the scale of the taps it was designed with. Scaling the target
+  alone moves every mean off the stream and the slicer's threshold off the
+  signal. With the largest tap at 500, ``|g0| + |g1| + |g2|`` is at most 318
+  (80 stream LSB) over that range, and noise at 16 dB drives the stream into
+  saturation in fewer than 1 in 10,000 samples.
+- It has no DC null. ``g0 + g1 + g2`` is 0.40 to 0.89 of ``g0`` in the monic
+  design, and the detector must not assume that it is 0.
+
 Sync-mark detector (ous_sm)
 ---------------------------
 

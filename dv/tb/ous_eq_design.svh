@@ -1,4 +1,4 @@
-// Equalizer, target and loop gains of a readback zone, designed as the target harness does
+// Equalizer, target and loop gains of a zone, by the harness's earlier design with a DC null
 
 class ous_eq_design;
   localparam int TAPS = 16;
