@@ -14,50 +14,52 @@ Every requirement target is missed at 16 dB input SNR with acquisition in
 front. The best figure below is from ``make targets-full`` (2,000
 sectors, ``ous_1r``) unless it names another target, and the results page
 has the rest. Every figure was measured on the current NCO, which places
-every adjustment within its beat. The block and its Python copy agree bit
-for bit in every sector of both tops, so none of these is a datapath
-fault.
+every adjustment within its beat, and the ``ous_1r`` figures with the
+harness's monic target. The block and its Python copy agree bit for bit in
+every sector of both tops, so none of these is a datapath fault.
 
 ============================ =============================== ==============================================
 target                       best figure                     reason
 ============================ =============================== ==============================================
-acquisition phase error,     56.7 % of sectors (1,134),      The Cramer-Rao bound over the longest window
-4 % of T at baud 120 in      median 0.034 T. ``ous_2r``      allowed is 0.042 to 0.056 T at baud 120 (one
+acquisition phase error,     55.4 % of sectors (1,107),      The Cramer-Rao bound over the longest window
+4 % of T at baud 120 in      median 0.035 T. ``ous_2r``      allowed is 0.042 to 0.056 T at baud 120 (one
 99 % of sectors              meets it in 66.5 % (1,330,      standard deviation), 2.7 to 3.6 times what
                              ``make targets-2r-full          99 % of sectors need.
                              TGT2_BYPASS=0``).
-acquisition frequency error, 11.5 % of sectors (230),        The Cramer-Rao bound is 583 to 787 ppm, 15 to
-100 ppm at baud 120 in 99 %  median 493 ppm. ``ous_2r``      20 times what 99 % of sectors need. The
+acquisition frequency error, 10.8 % of sectors (215),        The Cramer-Rao bound is 583 to 787 ppm, 15 to
+100 ppm at baud 120 in 99 %  median 517 ppm. ``ous_2r``      20 times what 99 % of sectors need. The
 of sectors                   meets it in 14.0 % (279).       estimate is close to the bound.
-tracking RMS timing error,   2 of 2,000 sectors; median      Tentative decisions at a model output SNR of
-0.03 T                       0.061 T without a slip.         about 8 dB, and the loop itself. At 22 dB
-                             ``ous_2r`` meets it in 87,      input SNR the median is 0.028 T (``make
-                             median 0.043 T without a slip.  study-ppm``). With the written bits as
-                                                             decisions it is still 0.043 T, met in 31
-                                                             sectors (``make study-slips
+tracking RMS timing error,   1 of 2,000 sectors; median      Decision errors, and the loop itself. At 22 dB
+0.03 T                       0.056 T without a slip.         input SNR the median is 0.028 T (``make
+                             ``ous_2r`` meets it in 87,      study-ppm``, earlier target). With the written
+                             median 0.043 T without a slip.  bits as decisions it is still 0.042 T, met
+                                                             in 30 sectors (``make study-slips
                                                              SLIP_SECTORS=2000``). A wider data gear is
                                                              unstable over the loop's 9 beats and a
                                                              narrower one falls behind the speed
                                                              modulation (``make study-loop
                                                              LOOP_SWEEP=aided LOOP_AIDED=1``, earlier
                                                              NCO).
-no cycle slips               1,463 of 2,000 sectors without  Decision errors. With the written bits as
-                             a slip. ``ous_2r`` has 1,920.   decisions no sector slips (``make
+no cycle slips               1,925 of 2,000 sectors without  Decision errors. At the true instants the
+                             a slip (246 slips in 75).       slicer errs on 1.4, 3.2 and 8.1 % of the
+                             ``ous_2r`` has 1,920.           bits at PW50/T 1.6, 2.0 and 2.6, where an
+                                                             ideal MMSE-DFE would err on 0.7, 1.2 and
+                                                             2.9 % and the matched-filter bound allows
+                                                             0.4, 0.6 and 1.1 % (``make study-bounds``).
+                                                             63 of the 75 slipping sectors lie above
+                                                             PW50/T 2.27. With the written bits as
+                                                             decisions no sector slips (``make
                                                              study-slips SLIP_SECTORS=2000``). The
-                                                             slips grow with PW50 as the equalized SNR
-                                                             falls, and come early in the data gear
-                                                             where acquisition left 1,000 ppm or more.
-                                                             A frequency limit of 2,000 ppm cut the
-                                                             slips of 500 sectors from 427 to 413
-                                                             (``make targets-full
-                                                             TGT_FULL_SECTORS=500 TGT_FLIM=2000``).
-output SNR within 0.5 dB of  1,260 of 2,000 sectors; median  Slipping sectors, and about 0.2 dB of
-the model                    loss 0.25 dB without a slip.    interpolator error at OSR 1.25.
+                                                             earlier target with a DC null slipped in
+                                                             529 sectors (``make targets-full
+                                                             TGT_DESIGN=whole``).
+output SNR within 0.5 dB of  1,870 of 2,000 sectors; median  Slipping sectors, and about 0.2 dB of
+the model                    loss 0.17 dB without a slip.    interpolator error at OSR 1.25.
                              ``ous_2r`` has 1,820.
-sync index exact             1,791 of 2,000 sectors.         Slips and timing error ahead of the mark.
+sync index exact             1,968 of 2,000 sectors.         Slips and timing error ahead of the mark.
                              ``ous_2r`` has 1,941.
-sync fractional phase within 615 of 2,000 sectors, median    The timing error at the mark.
-1/32 T                       0.051 T. ``ous_2r`` has 854,
+sync fractional phase within 690 of 2,000 sectors, median    The timing error at the mark.
+1/32 T                       0.046 T. ``ous_2r`` has 854,
                              median 0.037 T.
 ============================ =============================== ==============================================
 
@@ -218,3 +220,8 @@ Weaknesses
   zone exactly and designs the joint taps from the known reader amplitudes.
   Nothing in the block estimates them, so the figures assume software
   that knows both.
+- The top-level testbench still designs its zones with the earlier DC-null
+  target (``dv/tb/ous_eq_design.svh``), while the target harness and the
+  datapath specification's guidance take the monic target. Its tests check
+  the datapath against the bit-true model, so they hold with either, and
+  the bench was left as it is to keep the mutants' killing runs unchanged.

@@ -20,6 +20,18 @@ current NCO, and each says so. Every other figure on
 this page was measured on the earlier NCO and has not been run again, as
 its section says.
 
+The harness's zone design changed after that. It now designs a monic
+target without a DC null, for the slicer (see Decisions and the target),
+where it used to design a target with a DC null whose decision delay gave
+the least error over the whole target. At the same time the target bench
+began to draw each sector right after reseeding the channel, as the
+channel dump of the model studies does, so that both benches give the same
+bits and noise for a sector of the list (see Cycle slips). The target
+tables of ``ous_1r``, the reduced sets of ``ous_2r``, the two-reader full
+set, the decision study and the slip table were measured with the monic
+target and the new draws, and each says so. The other figures on this page
+come from the earlier target and draws.
+
 Channel
 -------
 
@@ -66,10 +78,13 @@ Zone programming
 The harness (``dv/model/ous_sectors.py``) programs one zone per sector.
 
 - Equalizer and target. The 16 taps and the three-tap target are the joint
-  minimum mean-square design for the sector's PW50, OSR and SNR, with a DC
-  null in the target (``g0 + g1 + g2 = 0``) and the largest tap at 500/256.
-  The design is solved for decision delays from 2 to 14 samples in steps
-  of 1/8 sample, and the delay with the least error is kept. That delay is
+  minimum mean-square design for the sector's PW50, OSR and SNR, with
+  ``g0`` held at 1 (a monic target) and no DC null, scaled together so
+  that the largest tap is 500/256. The design is solved for decision
+  delays from 2 to 14 samples in steps of 1/8 sample, and the delay with
+  the least error against ``g0`` is kept. ``TGT_DESIGN`` selects the
+  earlier form (``whole``) or the monic form with a DC null
+  (``monic-null``) on any target of this page. The delay is
   the equalizer delay: the taps are chosen so that the equalized readback,
   sampled at a bit's instant plus the delay, best matches the target, so
   the model and every timing figure below take the true baud instant as
@@ -247,40 +262,45 @@ Targets
 
 The reduced set (``make targets``, 48 sectors, 16 at each of OSR 1.25,
 2.00 and 3.33) runs in CI. The full set (``make targets-full``, 2,000
-sectors with the OSR drawn from 1.25 to 3.33) runs outside it. Both print
-every miss with its sector and seed, and the counts below are taken from
-those lists. Every zone runs acquisition with LMS and the frequency limit
-off, and every sector starts at a random phase. Both columns were measured
-on the current NCO, with REF as the harness now programs it.
+sectors with the OSR drawn from 1.25 to 3.33) runs outside it and takes
+13 to 15 minutes on 2 jobs of a loaded 8-core machine (3.5 minutes for the
+zone designs, about a minute in the simulator and the rest in the Python
+copy and the report). Both print every miss with its sector and seed, and
+the counts below are taken from those lists. Every zone runs acquisition
+with LMS and the frequency limit off, and every sector starts at a random
+phase. Both columns were measured on the current NCO, with REF as the
+harness now programs it, the monic target and the new draws.
 
 ============================ ====================== ========================= =========================
 target                       requirement            reduced set, 48 sectors   full set, 2,000 sectors
 ============================ ====================== ========================= =========================
-acquisition phase error      at most 4 % of T at    met in 31, median 0.024   met in 1,134, median
-                             baud 120 in 99 % of    T, 99th percentile 0.10 T 0.034 T, 99th percentile
+acquisition phase error      at most 4 % of T at    met in 30, median 0.031   met in 1,107, median
+                             baud 120 in 99 % of    T, 99th percentile 0.12 T 0.035 T, 99th percentile
                              sectors                                          0.14 T
-acquisition frequency error  at most 100 ppm at     met in 10, median 388     met in 230, median 493
+acquisition frequency error  at most 100 ppm at     met in 4, median 423      met in 215, median 517
                              baud 120 in 99 % of    ppm, 99th percentile      ppm, 99th percentile
-                             sectors                1,584 ppm                 1,947 ppm
-tracking RMS timing error    at most 0.03 T         met in 0, median 0.063 T, met in 2, median 0.072 T,
+                             sectors                1,401 ppm                 1,978 ppm
+tracking RMS timing error    at most 0.03 T         met in 0, median 0.062 T, met in 1, median 0.057 T,
                                                     without a slip median     without a slip median
-                                                    0.059 T, worst 0.134 T    0.061 T, worst 0.261 T
-cycle slips                  none                   56 in 12 sectors          2,159 in 537 sectors
-output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 6 of 16, worst     met in 215 of 432, worst
-                             model                  loss 8.57 dB              loss 11.20 dB
-output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 9 of 16, worst     met in 558 of 888, worst
-                             model                  loss 2.63 dB              loss 9.79 dB
-output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 13 of 16, worst    met in 487 of 680, worst
-                             model                  loss 3.45 dB              loss 11.40 dB
-sync index                   exact                  exact in 44, no mark in   exact in 1,791, no mark
-                                                    2, off in 2               in 129, off in 80
-sync fractional phase        within 1/32 T of the   met in 18, median 0.042   met in 615, median 0.051
-                             model                  T                         T
+                                                    0.061 T, worst 0.141 T    0.056 T, worst 0.188 T
+cycle slips                  none                   4 in 3 sectors            246 in 75 sectors
+output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 9 of 16, worst     met in 383 of 432, worst
+                             model                  loss 0.69 dB              loss 9.45 dB
+output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 13 of 16, worst    met in 837 of 888, worst
+                             model                  loss 1.31 dB              loss 8.83 dB
+output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 16 of 16, worst    met in 650 of 680, worst
+                             model                  loss 0.27 dB              loss 8.30 dB
+sync index                   exact                  exact in 48               exact in 1,968, no mark
+                                                                              in 3, off in 29
+sync fractional phase        within 1/32 T of the   met in 8, median 0.060 T  met in 690, median 0.046
+                             model                                            T
 ============================ ====================== ========================= =========================
 
 Every sector handed off between baud 112 and baud 119, and none failed
-acquisition. The model's output SNR is about 8 dB in every OSR band, and
-the sectors cover clock offsets up to 500 ppm.
+acquisition. The model's output SNR against the sector's own target is
+about 7.5 dB in every OSR band (7.9 dB with the earlier target, whose DC
+null fits the Lorentzian channel better over the whole target but leaves
+the slicer less), and the sectors cover clock offsets up to 500 ppm.
 
 Both sets are bit-exact: the Python copy of the datapath and acquisition
 matches the block in every stream sample, tentative bit, baud instant and
@@ -289,38 +309,38 @@ those of the specified design under the harness's programming, not of
 the RTL.
 
 Acquisition. The frequency error is close to its Cramer-Rao bound. Over
-the full set its median of 493 ppm stands for a standard deviation of
-about 730 ppm, against bounds of 583 to 787 ppm across PW50, and it grows
-with PW50 as the bound does (medians of 427, 487 and 546 ppm in the
+the full set its median of 517 ppm stands for a standard deviation of
+about 770 ppm, against bounds of 583 to 787 ppm across PW50, and it grows
+with PW50 as the bound does (medians of 474, 509 and 578 ppm in the
 thirds of the PW50 range). The phase error at baud 120 has a median of
-0.034 T, again near the bound. Where the jump was aimed (the instant the
+0.035 T, again near the bound. Where the jump was aimed (the instant the
 first baud after the hand-off would have had with the whole jump), the
-median is 0.032 T and the 99th percentile 0.13 T. The NCO now places the
-jump within the hand-off beat or the next, and only 1 sector of the full
-set is more than 0.02 T from the aim at baud 120. On the earlier NCO, which
-held such a jump in its carry until the phase of later beats left room
-for it, 56 sectors were, and the 99th percentile of the phase error at
-baud 120 was 0.22 T against 0.14 T now. The counts that meet each target
-hardly moved (1,115 and 230 sectors then), because the median sector is
-limited by the noise, not by the NCO. Only 217 sectors meet both
-acquisition targets.
+median is 0.033 T and the 99th percentile 0.13 T. The NCO places the jump
+within the hand-off beat or the next, and no sector of the full set is
+more than 0.02 T from the aim at baud 120. On the earlier NCO, which held
+such a jump in its carry until the phase of later beats left room for it,
+56 sectors were, and the 99th percentile of the phase error at baud 120
+was 0.22 T. The counts that meet each target hardly depend on the NCO or
+the target (1,115 and 230 sectors on the earlier NCO, 1,129 and 227 with
+the earlier target on the new draws), because the median sector is
+limited by the noise. Only 205 sectors meet both acquisition targets.
 
-Tracking. The RMS timing error from the instants has a median of 0.072 T,
-and 0.061 T over the 1,463 sectors without a slip, whose static offset has
-a median magnitude of 0.011 T. Only 2 sectors reach 0.03 T, at 0.0288 T
-and 0.0296 T. The worst figures of slipping sectors (up to hundreds of T)
-only say that their bauds no longer pair with the written bits. The
-group-fit cross-check on the reduced set agrees with the instants within
-a few thousandths of T in the median. Slips come with the decisions (see
-Cycle slips): the model's own output SNR is about 8 dB, and at 22 dB input
-SNR no sector of 48 slips and the median RMS error is 0.028 T (see the
-input-SNR sweep below).
+Tracking. The RMS timing error from the instants has a median of 0.057 T,
+and 0.056 T over the 1,925 sectors without a slip, whose static offset has
+a median magnitude of 0.008 T. One sector reaches 0.03 T, at 0.0298 T. The
+worst figures of slipping sectors (up to 9 T) only say that their bauds
+no longer pair with the written bits. The group-fit cross-check on the
+reduced set agrees with the instants within a few thousandths of T in the
+median. The slips follow decision errors (see Decisions and the target and
+Cycle slips), and at 22 dB input SNR no sector of 48 slipped and the
+median RMS error was 0.028 T with the earlier target (see the input-SNR
+sweep below).
 
-Output SNR. A sector without a slip loses a median of 0.25 dB against the
-model (0.40, 0.25 and 0.19 dB in the three OSR bands), and about 0.2 dB
-of that at OSR 1.25 is the interpolator's own error (see the word-length
-study). Every sector within 0.5 dB is one without a slip, and the misses
-come from the sectors that slip or track with a large error.
+Output SNR. A sector without a slip loses a median of 0.17 dB against the
+model (0.28, 0.15 and 0.14 dB in the three OSR bands), and about 0.2 dB
+at OSR 1.25 is the interpolator's own error (see the word-length study).
+Every sector within 0.5 dB is one without a slip, and the misses come from
+the sectors that slip or track with a large error.
 
 Sync. A mark that is not found, or found at the wrong index, follows a
 slip or a large timing error ahead of the mark. The sync phase error is
@@ -332,6 +352,111 @@ settle at a lag of 3 blocks (``make targets TGT_ACQ=8,96,3``, the reduced
 set, on the earlier NCO and REF). It met the phase target in 25 and the
 frequency target in 3 of the 48 sectors, with medians of 0.040 T and 605
 ppm, and 17 sectors slipped.
+
+Decisions and the target
+------------------------
+
+The slicer decides ``a_k`` from ``z_k - g1 a_(k-1) - g2 a_(k-2)``, so the
+margin of a decision is ``g0`` alone. The earlier zone design held ``g0``
+at 1 with a DC null, but took the decision delay with the least error over
+the whole target's energy. That favours delays at which ``g2`` carries
+much of the target (1, -0.25, -0.75 at PW50/T 2.6), and leaves the slicer
+a small share of the signal. We compared three forms of the design, all
+with ``g0`` at 1 before the common scaling:
+
+- ``whole``, the earlier design;
+- ``monic-null``, with the DC null and the delay of least error against
+  ``g0``;
+- ``monic``, without the DC null and with the delay of least error against
+  ``g0``.
+
+``make study-bounds`` first gives the channel's own limits at 16 dB for
+the white noise alone. The matched-filter bound of a bit's response is
+``SNR pi w / (8 (w^2 + 1))`` with ``w`` = PW50/T, and the ideal unbiased
+MMSE-DFE reaches ``exp(mean of ln(1 + S(f))) - 1`` over the Nyquist band,
+where ``S`` is the folded signal spectrum over the noise density. Each
+implies a decision error rate of ``Q(sqrt(SNR))``.
+
+======= ============== ============ ============== ============
+PW50/T  matched-filter error rate   ideal MMSE-DFE error rate
+        bound                       (unbiased)
+======= ============== ============ ============== ============
+1.6     8.47 dB        0.40 %       7.85 dB        0.68 %
+2.0     7.96 dB        0.62 %       7.02 dB        1.24 %
+2.6     7.19 dB        1.10 %       5.58 dB        2.87 %
+======= ============== ============ ============== ============
+
+It then runs the slicer on its own decisions at the true instants, in
+floating point and through the datapath formats, on 12 channel sectors at
+each PW50 (4 at each of OSR 1.25, 2.00 and 3.33, 49,152 data bits), and
+counts the data bits it gets wrong. The design SNR is ``g0^2`` over the
+design's mean-square error. For the ideal MMSE-DFE the same ratio is one
+more than its unbiased SNR (8.51, 7.81 and 6.64 dB).
+
+======= ============ ============== ========== =========== ===========
+PW50/T  form         target at OSR  design     decision    decision
+                     2.00           SNR        errors,     errors,
+                                               floating    bit-true
+                                               point
+======= ============ ============== ========== =========== ===========
+1.6     whole        106, -37, -68  7.50 dB    3.3 %       4.0 %
+1.6     monic-null   106, -37, -68  7.50 dB    3.3 %       4.0 %
+1.6     monic        129, -17, -54  8.13 dB    1.4 %       1.5 %
+2.0     whole        102, -29, -73  6.33 dB    6.3 %       6.9 %
+2.0     monic-null   102, -29, -73  6.34 dB    6.2 %       7.0 %
+2.0     monic        135, -1, -59   7.11 dB    3.2 %       3.3 %
+2.6     whole        93, -23, -70   4.38 dB    13.6 %      14.3 %
+2.6     monic-null   95, -24, -71   4.38 dB    13.6 %      14.2 %
+2.6     monic        141, 22, -49   5.54 dB    8.1 %       8.2 %
+======= ============ ============== ========== =========== ===========
+
+With the DC null held, the delay of least error against ``g0`` is nearly
+always the one the earlier design took, so ``monic-null`` is the earlier
+design in all but a few zones. Dropping the null gives the slicer 0.6 to
+1.2 dB more and halves its errors at every PW50. The monic design still
+falls 0.4 to 1.1 dB short of the ideal MMSE-DFE, the cost of 16 taps and
+two feedback taps, and its slicer errs 2 to 4 times as often as the
+bound's rate, because its own errors feed back through ``g1`` and
+``g2``. The bit-true path errs more than floating point only at OSR 1.25,
+where the cubic interpolator's own error counts (874 against 567 errors at
+PW50/T 1.6 with the earlier target, 241 against 219 with the monic one).
+
+Then the full set ran with each form (``make targets-full
+TGT_DESIGN=whole``, ``TGT_DESIGN=monic-null`` and the harness default,
+monic), on the same draws and the current NCO. The output SNR of each
+sector is taken against the model with that sector's own target. The
+block matched the Python copy bit for bit in all 2,000 sectors of each
+run.
+
+============================ =========== =========== ===========
+full set, 2,000 sectors      whole       monic-null  monic
+============================ =========== =========== ===========
+sectors with a slip          529         530         75
+slips                        2,238       2,199       246
+slipping sectors by PW50/T   22, 117,    23, 107,    2, 10, 63
+thirds                       390         400
+median RMS timing error      0.071 T     0.072 T     0.057 T
+median RMS error, no slip    0.061 T     0.061 T     0.056 T
+RMS error within 0.03 T      0           1           1
+output SNR within 0.5 dB     1,277       1,278       1,870
+median SNR loss, no slip     0.26 dB     0.26 dB     0.17 dB
+sync index exact             1,770       1,763       1,968
+sync phase within 1/32 T     602         599         690
+acquisition phase, 4 % T     1,129       1,122       1,107
+acquisition frequency,       227         230         215
+100 ppm
+============================ =========== =========== ===========
+
+The monic target cuts the slipping sectors by a factor of 7, and every
+figure that follows the decisions improves with it: the output SNR, the
+sync index and, less, the RMS error. Acquisition works on the preamble
+before any decision and hardly changes. The slips that remain are at the
+largest PW50 (63 of the 75 sectors above PW50/T 2.27), where the monic
+slicer still errs on about 8 % of bits at the true instants. The harness
+and the datapath specification's guidance to software (Choosing the
+target) now take the monic form, and ``make targets``, ``make
+targets-2r``, ``make targets-2r-acq`` and ``make targets-selftest`` pass
+with it, bit-exact.
 
 Frequency limit
 ---------------
@@ -347,9 +472,10 @@ margin, and 2,000 ppm as a tight second point. Both ran on the first 500
 sectors of the full set (``make targets-full TGT_FULL_SECTORS=500
 TGT_FLIM=4000`` and ``TGT_FLIM=2000``), whose draws equal sectors 0 to 499
 of ``make targets-full`` apart from zone word 26. The column without the
-limit is those 500 sectors of the ``make targets-full`` run above. All
-three runs are on the current NCO, and the block matched the Python copy
-bit for bit in every sector of both limited runs.
+limit is those 500 sectors of the same target run. All three runs are on
+the current NCO with the earlier target and draws (537 slipping sectors
+in the whole set), and the block matched the Python copy bit for bit in
+every sector of both limited runs.
 
 ======================== ========= ============ ========= ============ ============ ===========
 limit, 500 sectors       FREQ_LIM  sectors with slips     median RMS   SNR within   sync index
@@ -622,8 +748,8 @@ as in the targets. The target prints every slipping sector with the baud
 of its first slip (the first data baud whose instant lies nearest to
 another bit than that of the first data baud did), the gear then in use, the acquisition errors at baud 120, the distance of its samples per
 bit from the nearest 8/n and its PW50, and then the groups below. The
-whole set on the current NCO (``make study-slips SLIP_SECTORS=2000``)
-gives:
+whole set on the current NCO (``make study-slips SLIP_SECTORS=2000``),
+with the earlier target and draws, gave:
 
 =============================== ======= =========== ====== =========== =========== ====== ===========
 group                           sectors slipping    slips  median RMS  slipping    slips  median RMS
@@ -675,8 +801,8 @@ datapath follows decision errors. The slips grow steeply with PW50, from
 3 % of the sectors at PW50/T below 1.94 to 54 % above 2.27, as the
 equalized SNR falls.
 
-All but 6 first slips fall in gear 2 (quartiles of all first slips at
-bauds 654, 1,370 and 2,483), and acquisition's frequency error sets when.
+With the earlier target, all but 6 first slips fell in gear 2 (quartiles of all first slips at
+bauds 654, 1,370 and 2,483), and acquisition's frequency error set when.
 The 184 slipping sectors that acquisition left 1,000 ppm or more off have
 their first slip at a median of baud 564, and 125 of them before baud 700,
 soon after the data gear takes over at baud 320, while the 123 left below
@@ -685,9 +811,47 @@ more off slips in 53 % of cases, against 20 % below 300 ppm. With correct
 decisions the loop pulls in those frequency errors without a slip, but
 with the slicer the phase error of the pull-in costs decisions.
 
-The Python run of this study counts 529 slipping sectors where ``make
-targets-full`` counts 537 on the block for the same draws (525 and 547 on
-the earlier NCO). The difference has not been traced.
+With the monic target and the new draws the same target gives the
+following. Its slipping sectors and slips equal those of ``make
+targets-full`` on the block sector for sector.
+
+=============================== ======= =========== ====== =========== =========== ====== ===========
+group                           sectors slipping    slips  median RMS  slipping    slips  median RMS
+                                        (slicer)           no slip     (aided)            (aided)
+=============================== ======= =========== ====== =========== =========== ====== ===========
+all sectors                     2,000   75          246    0.056 T     0           0      0.042 T
+acquisition below 300 ppm       621     9           25     0.054 T     0           0      0.041 T
+acquisition 300 to 1,000 ppm    1,026   15          38     0.055 T     0           0      0.041 T
+acquisition 1,000 ppm and more  353     51          183    0.067 T     0           0      0.045 T
+PW50/T 1.60 to 1.94             635     2           3      0.046 T     0           0      0.038 T
+PW50/T 1.94 to 2.27             648     10          41     0.054 T     0           0      0.041 T
+PW50/T 2.27 to 2.61             717     63          202    0.073 T     0           0      0.045 T
+=============================== ======= =========== ====== =========== =========== ====== ===========
+
+Again no sector slips with the written bits as decisions. The slips that
+are left gather where the decisions are worst and the pull-in longest:
+63 of the 75 sectors lie above PW50/T 2.27, and 51 were left 1,000 ppm or
+more off by acquisition. Those 51 slip first at a median of baud 578 (33
+before baud 700), and the 9 left below 300 ppm at a median of baud 2,569.
+72 first slips fall in gear 2 and 3 in gear 1.
+
+This study used to count 529 slipping sectors where ``make targets-full``
+counted 537 on the block for the same sector list (525 and 547 on the
+earlier NCO). The two benches did not draw the same sectors. The channel
+takes a sector's bits, the fraction of its start, the jitter and the noise
+from one generator, which the sector's seed restarts. The channel dump
+drew the sector right after the reseed, but the target bench reseeded
+before it wrote the sync and zone registers, and its channel made a noise
+beat in every cycle of those writes, so the sector's draws began later in
+the sequence. The OSR, PW50, offsets and lead of the list were the same,
+but the bits and the noise were not, and the 8 sectors were the scatter
+between two independent draws of 2,000 sectors. The target bench now
+draws the sector right after the reseed and takes its first history beat
+next, and the channel dump keeps the gate's 12 beats after the last bit,
+as the target bench does. Both benches then give the same ADC beats, bits
+and instants (compared on the first 10 sectors), and with the earlier
+target the block's full set counts 529 slipping sectors, the count of this
+study.
 
 The pull-in and data-gear sweeps that follow were run on the earlier NCO.
 
@@ -715,7 +879,7 @@ rule.
 
 Even with correct decisions the RMS timing error has a median of
 0.043 T on the current NCO, and only 31 of the 2,000 sectors reach
-0.03 T. ``make study-loop
+0.03 T (0.042 T and 30 sectors with the monic target). ``make study-loop
 LOOP_SWEEP=aided LOOP_AIDED=1`` sweeps the data gear with both kinds of
 decision on 60 sectors drawn like the full set:
 
