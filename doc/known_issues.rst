@@ -14,8 +14,7 @@ Every requirement target is missed at 16 dB input SNR with acquisition in
 front. The best figure below is from ``make targets-full`` (2,000
 sectors, ``ous_1r``) unless it names another target, and the results page
 has the rest. Every figure was measured on the current NCO, which places
-every adjustment within its beat, and the ``ous_1r`` figures with the
-harness's monic target. The block and its Python copy agree bit for bit in
+every adjustment within its beat, and with the harness's monic target. The block and its Python copy agree bit for bit in
 every sector of both tops, so none of these is a datapath fault.
 
 ============================ =============================== ==============================================
@@ -23,16 +22,16 @@ target                       best figure                     reason
 ============================ =============================== ==============================================
 acquisition phase error,     55.4 % of sectors (1,107),      The Cramer-Rao bound over the longest window
 4 % of T at baud 120 in      median 0.035 T. ``ous_2r``      allowed is 0.042 to 0.056 T at baud 120 (one
-99 % of sectors              meets it in 66.5 % (1,330,      standard deviation), 2.7 to 3.6 times what
+99 % of sectors              meets it in 65.8 % (1,316,      standard deviation), 2.7 to 3.6 times what
                              ``make targets-2r-full          99 % of sectors need.
                              TGT2_BYPASS=0``).
 acquisition frequency error, 10.8 % of sectors (215),        The Cramer-Rao bound is 583 to 787 ppm, 15 to
 100 ppm at baud 120 in 99 %  median 517 ppm. ``ous_2r``      20 times what 99 % of sectors need. The
-of sectors                   meets it in 14.0 % (279).       estimate is close to the bound.
+of sectors                   meets it in 12.9 % (257).       estimate is close to the bound.
 tracking RMS timing error,   1 of 2,000 sectors; median      Decision errors, and the loop itself. At 22 dB
 0.03 T                       0.056 T without a slip.         input SNR the median is 0.028 T (``make
-                             ``ous_2r`` meets it in 87,      study-ppm``, earlier target). With the written
-                             median 0.043 T without a slip.  bits as decisions it is still 0.042 T, met
+                             ``ous_2r`` meets it in 143,     study-ppm``, earlier target). With the written
+                             median 0.041 T without a slip.  bits as decisions it is still 0.042 T, met
                                                              in 30 sectors (``make study-slips
                                                              SLIP_SECTORS=2000``). A wider data gear is
                                                              unstable over the loop's 9 beats and a
@@ -42,7 +41,7 @@ tracking RMS timing error,   1 of 2,000 sectors; median      Decision errors, an
                                                              NCO).
 no cycle slips               1,925 of 2,000 sectors without  Decision errors. At the true instants the
                              a slip (246 slips in 75).       slicer errs on 1.4, 3.2 and 8.1 % of the
-                             ``ous_2r`` has 1,920.           bits at PW50/T 1.6, 2.0 and 2.6, where an
+                             ``ous_2r`` has 1,989.           bits at PW50/T 1.6, 2.0 and 2.6, where an
                                                              ideal MMSE-DFE would err on 0.7, 1.2 and
                                                              2.9 % and the matched-filter bound allows
                                                              0.4, 0.6 and 1.1 % (``make study-bounds``).
@@ -55,23 +54,23 @@ no cycle slips               1,925 of 2,000 sectors without  Decision errors. At
                                                              TGT_DESIGN=whole``).
 output SNR within 0.5 dB of  1,870 of 2,000 sectors; median  Slipping sectors, and about 0.2 dB of
 the model                    loss 0.17 dB without a slip.    interpolator error at OSR 1.25.
-                             ``ous_2r`` has 1,820.
+                             ``ous_2r`` has 1,966.
 sync index exact             1,968 of 2,000 sectors.         Slips and timing error ahead of the mark.
-                             ``ous_2r`` has 1,941.
+                             ``ous_2r`` has 1,993.
 sync fractional phase within 690 of 2,000 sectors, median    The timing error at the mark.
-1/32 T                       0.046 T. ``ous_2r`` has 854,
-                             median 0.037 T.
+1/32 T                       0.046 T. ``ous_2r`` has 894,
+                             median 0.036 T.
 ============================ =============================== ==============================================
 
 ``ous_2r`` misses the same targets on the full set with acquisition in
 front, LMS off and its own loop gains and window (``make targets-2r-full
-TGT2_BYPASS=0``, 2,000 sectors), with the figures above. It slips in 80
-sectors against 537 for ``ous_1r``, and the block's mean gain over reader
-0 alone is 2.79 dB (model 1.89 dB). No sector failed acquisition, but 19
-sectors with the 112-baud window handed off at baud 121, past the
-requirement's 120 bauds, so the harness's rule that shortens the window
-where the hand-off would come late misses some zones. Why has not been
-traced.
+TGT2_BYPASS=0``, 2,000 sectors, monic target), with the figures above. It
+slips in 11 sectors against 75 for ``ous_1r``, and the block's mean gain
+over reader 0 alone is 1.84 dB (model 1.61 dB). No sector failed
+acquisition, but 20 sectors with the 112-baud window handed off at baud
+121, past the requirement's 120 bauds, so the harness's rule that shortens
+the window where the hand-off would come late misses some zones. Why has
+not been traced.
 
 Checks not run
 --------------

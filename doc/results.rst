@@ -625,7 +625,8 @@ zone (``make targets-lms``, whose ``TGT_LMS_SHIFT`` sets the step shift
 and is 3 unless given), against the same floating-point model, which keeps
 the zone's taps. In both LMS runs the Python copy of the datapath, with
 its own LMS, matched the block bit for bit in all 48 sectors. All three
-columns are on the current NCO.
+columns are on the current NCO with the earlier target and draws, so the
+first differs from the reduced set of the targets above.
 
 ============================ ===================== ===================== =====================
 target, 48 sectors           LMS off               LMS on, step shift 3  LMS on, step shift 5
@@ -1186,51 +1187,54 @@ one-reader full set does.
 ============================ ====================== ===============================
 target                       requirement            full set, 2,000 sectors
 ============================ ====================== ===============================
-acquisition phase error      at most 4 % of T at    met in 1,330, median 0.029 T,
+acquisition phase error      at most 4 % of T at    met in 1,316, median 0.028 T,
                              baud 120 in 99 % of    99th percentile 0.12 T
                              sectors
-acquisition frequency error  at most 100 ppm at     met in 279, median 398 ppm,
-                             baud 120 in 99 % of    99th percentile 1,693 ppm
+acquisition frequency error  at most 100 ppm at     met in 257, median 389 ppm,
+                             baud 120 in 99 % of    99th percentile 1,625 ppm
                              sectors
-tracking RMS timing error    at most 0.03 T         met in 87, median 0.044 T,
+tracking RMS timing error    at most 0.03 T         met in 143, median 0.041 T,
                                                     without a slip median
-                                                    0.043 T, worst 0.204 T
-cycle slips                  none                   335 in 80 sectors
-output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 336 of 432, worst loss
-                             model                  10.32 dB
-output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 828 of 888, worst loss
-                             model                  11.94 dB
-output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 656 of 680, worst loss
-                             model                  4.61 dB
-sync index                   exact                  exact in 1,941, no mark in 23,
-                                                    off in 36
-sync fractional phase        within 1/32 T of the   met in 854, median 0.037 T
+                                                    0.041 T, worst 0.157 T
+cycle slips                  none                   21 in 11 sectors
+output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 406 of 432, worst loss
+                             model                  3.41 dB
+output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 880 of 888, worst loss
+                             model                  4.60 dB
+output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 680 of 680, worst loss
+                             model                  0.40 dB
+sync index                   exact                  exact in 1,993, off in 7
+sync fractional phase        within 1/32 T of the   met in 894, median 0.036 T
                              model
-gain of two readers over     none (reported)        model 1.89 dB, block 2.79 dB
+gain of two readers over     none (reported)        model 1.61 dB, block 1.84 dB
 one, mean
 ============================ ====================== ===============================
 
-The model's output SNR is 9.8 dB in every OSR band of the full set,
-against about 7.9 dB for one reader, and the sectors cover clock offsets
-up to 500 ppm. No sector failed acquisition. 1,981 sectors handed off
-between baud 101 and baud 120, and 19 at baud 121, one baud past the
-requirement, so they miss both acquisition targets. All 19 run the
-112-baud window at OSR 1.33 to 2.00, so the harness's rule for shortening
-the window misses some zones. Why it does has not been traced. In 32
-sectors, all with the 96-baud window, the NCO at baud 120 is more than
-0.02 T from where the jump was aimed, which has not been traced either.
+This run (``make targets-2r-full TGT2_BYPASS=0``) is on the monic target
+and the new draws, and took 29 minutes on 2 jobs. The model's output SNR
+is about 9.1 dB in every OSR band, against about 7.5 dB for one reader,
+and the sectors cover clock offsets up to 500 ppm. No sector failed
+acquisition. 1,980 sectors handed off between baud 101 and baud 120, and
+20 at baud 121, one baud past the requirement, so they miss both
+acquisition targets. All 20 run the 112-baud window at OSR 1.47 to 2.07,
+so the harness's rule for shortening the window misses some zones. Why
+it does has not been traced. In 31 sectors, all with the 96-baud window,
+the NCO at baud 120 is more than 0.02 T from where the jump was aimed,
+which has not been traced either.
 
-Two readers slip far less than one. 80 sectors slip, against 537 for
-``ous_1r`` on the same draws, 87 sectors reach 0.03 T RMS against 2, and
-1,820 keep their output SNR within 0.5 dB of the model against 1,260. A
-sector without a slip loses a median of 0.20 dB (0.33, 0.20 and 0.16 dB
-in the three OSR bands). The block's mean gain of 2.79 dB exceeds the
-model's 1.89 dB because the one-reader reference slips more, and its
-median is 2.36 dB. The least gain, -5.15 dB, is in a sector where
-``ous_2r`` slips. On the earlier NCO, in acquisition bypass and with the
-one-reader loop gains, the same set had 237 slipping sectors, 87 sectors
-within 0.03 T and a mean gain of 1.64 dB. ``make targets-2r`` prints the
-same table for its 12 sectors.
+Two readers slip far less than one. 11 sectors slip, against 75 for
+``ous_1r`` on the same draws, 143 sectors reach 0.03 T RMS against 1, and
+1,966 keep their output SNR within 0.5 dB of the model against 1,870.
+13 sectors meet every target. A sector without a slip loses a median of
+0.14 dB (0.22, 0.14 and 0.10 dB in the three OSR bands). The block's
+mean gain of 1.84 dB exceeds the model's 1.61 dB because the one-reader
+reference slips more, and its median is 1.71 dB. The least gain, -1.89
+dB, is in a sector where ``ous_2r`` slips twice. With the earlier target
+and draws the same set had 80 slipping sectors, 87 sectors within 0.03 T,
+1,820 within 0.5 dB and a mean gain of 2.79 dB (model 1.89 dB), and on
+the earlier NCO, in acquisition bypass and with the one-reader loop
+gains, 237 slipping sectors. ``make targets-2r`` prints the same table
+for its 12 sectors.
 
 The clock-offset study of ``ous_2r`` (``make study-ppm-2r``, four sectors
 a point, conditions of the one-reader study with two readers drawn as
@@ -1265,8 +1269,9 @@ OSR   ppm   model SNR   block SNR   worst loss     slips mean RMS
 
 Only 2 of the 18 points are within 0.5 dB of the model, and sectors slip
 at every OSR. We put most of the loss down to the start in bypass,
-because the full set with acquisition in front (above) slips in 4 % of
-its sectors. The
+because the full set with acquisition in front slipped in 4 % of its
+sectors with the same target (and slips in 0.6 % with the monic target
+above). The
 same study on an earlier bench, which placed bit 0 on an NCO instant and
 did not reset the block between sectors, and on the earlier NCO, had
 every point at OSR 2.00 and 3.33 within 0.5 dB and slipped only at OSR
