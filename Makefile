@@ -146,6 +146,7 @@ test: test-top-macro test-top-macro-2r
 include dv/gate/gate.mk
 
 # Soft detector
+include dv/det/unit/unit.mk
 include dv/det/unit/ctl/ctl.mk
 include dv/det/unit/eng/eng.mk
 include dv/det/unit/in/in.mk

@@ -14,28 +14,7 @@ DET_CTL_RAND_RUNS := random:21 reset:22 short:23
 .PHONY: test-det-ctl lint-det-ctl elab-det-ctl
 
 test-det-ctl:
-	@mkdir -p $(DET_CTL_BUILD)
-	@pass=0; fail=0; \
-	for run in $(DET_CTL_RUNS); do \
-	  test=$${run%%:*}; seed=$${run##*:}; log=$(DET_CTL_BUILD)/$$test-$$seed.log; \
-	  if $(call sim_run,$(DET_CTL_FILES),$(DET_CTL_TOP),$$seed,+TEST=$$test +CYCLES=$(DET_CTL_CYCLES)) \
-	     >$$log 2>&1 && grep -q "^TEST PASSED $$test" $$log; then \
-	    pass=$$((pass + 1)); echo "pass $$test seed $$seed"; \
-	  else \
-	    fail=$$((fail + 1)); echo "FAIL $$test seed $$seed ($$log)"; \
-	  fi; \
-	done; \
-	for run in $(DET_CTL_RAND_RUNS); do \
-	  test=$${run%%:*}; seed=$${run##*:}; log=$(DET_CTL_BUILD)/$$test-$$seed-rand.log; \
-	  if $(call sim_run_rand,$(DET_CTL_FILES),$(DET_CTL_TOP),$$seed,ous_det_ctl,+TEST=$$test \
-	       +CYCLES=$(DET_CTL_CYCLES)) >$$log 2>&1 && grep -q "^TEST PASSED $$test" $$log; then \
-	    pass=$$((pass + 1)); echo "pass $$test seed $$seed, random start"; \
-	  else \
-	    fail=$$((fail + 1)); echo "FAIL $$test seed $$seed, random start ($$log)"; \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	$(call det_unit_suite,$(DET_CTL_BUILD),$(DET_CTL_FILES),$(DET_CTL_TOP),ous_det_ctl,$(DET_CTL_RUNS),$(DET_CTL_RAND_RUNS),+CYCLES=$(DET_CTL_CYCLES))
 
 lint-det-ctl:
 	verilator --lint-only -Wall -Irtl/include --top-module ous_det_ctl rtl/lint/waivers.vlt \

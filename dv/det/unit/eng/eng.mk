@@ -14,25 +14,4 @@ DET_ENG_RAND_RUNS := random:21 stall:22 sets:23 schedule:24 reset:25
 .PHONY: test-det-eng
 
 test-det-eng:
-	@mkdir -p $(DET_ENG_BUILD)
-	@pass=0; fail=0; \
-	for run in $(DET_ENG_RUNS); do \
-	  test=$${run%%:*}; seed=$${run##*:}; log=$(DET_ENG_BUILD)/$$test-$$seed.log; \
-	  if $(call sim_run,$(DET_ENG_FILES),$(DET_ENG_TOP),$$seed,+TEST=$$test +WINDOWS=$(DET_ENG_WINDOWS)) \
-	     >$$log 2>&1 && grep -q "^TEST PASSED $$test" $$log; then \
-	    pass=$$((pass + 1)); echo "pass $$test seed $$seed"; \
-	  else \
-	    fail=$$((fail + 1)); echo "FAIL $$test seed $$seed ($$log)"; \
-	  fi; \
-	done; \
-	for run in $(DET_ENG_RAND_RUNS); do \
-	  test=$${run%%:*}; seed=$${run##*:}; log=$(DET_ENG_BUILD)/$$test-$$seed-rand.log; \
-	  if $(call sim_run_rand,$(DET_ENG_FILES),$(DET_ENG_TOP),$$seed,ous_det_eng,+TEST=$$test \
-	       +WINDOWS=$(DET_ENG_WINDOWS)) >$$log 2>&1 && grep -q "^TEST PASSED $$test" $$log; then \
-	    pass=$$((pass + 1)); echo "pass $$test seed $$seed, random start"; \
-	  else \
-	    fail=$$((fail + 1)); echo "FAIL $$test seed $$seed, random start ($$log)"; \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	$(call det_unit_suite,$(DET_ENG_BUILD),$(DET_ENG_FILES),$(DET_ENG_TOP),ous_det_eng,$(DET_ENG_RUNS),$(DET_ENG_RAND_RUNS),+WINDOWS=$(DET_ENG_WINDOWS))
