@@ -255,5 +255,9 @@ Soft detector
   a sector's last window) is waived as equivalent at the top's ports; the
   unit's own ports can show it, for an end entry with a tail and no window
   before it, which the input unit never sends.
+- ``ous_det_fifo`` is the design of the packer's ``ous_pck_fifo`` (a RAM
+  whose read register is the head, with a bypass register) with one data
+  field instead of two. One module should serve both; the packer was left
+  as it is because the front end's release checks ran on it.
 - The detector has not been laid out; its synthesis meets 3.0 ns with
   +9 ps (``make synth-det``).
