@@ -223,12 +223,19 @@ module ous_acq_est (
   wire est_high = cfg_step > OUS_STEP_MAX;
   wire [OUS_STEP_W-1:0] est_zone_cfg = est_low ? OUS_STEP_MIN : est_high ? OUS_STEP_MAX : cfg_step;
 
+  // Rate at the clamp. The angle limit L 2^(lb+9) times the reciprocal,
+  // shifted down by lb+8, is exactly 2 L round(2^16 / L), below 2^18.
+  wire [RW-2:0] est_lag_prod = lag_recip(est_lag_cfg) * est_lag_cfg;
+  wire signed [RW-1:0] est_rate_max = {est_lag_prod[RW-2:0], 1'b0};
+
   reg [OUS_ZF_SETTLE_W-1:0] est_settle_e1;
   reg [1:0] est_lb_e1;
   reg [1:0] est_lb_e2;
   reg signed [AW-1:0] est_alpha_high;
   reg signed [AW-1:0] est_alpha_low;
   reg [RN_W-1:0] est_lag_recip;
+  reg signed [RW-1:0] est_rate_top;
+  reg signed [RW-1:0] est_rate_bottom;
   reg [OUS_STEP_W-1:0] est_zone_e3;
   reg [OUS_RSTEP_W-1:0] est_rstep;
   reg [OUS_ZF_REF_W-1:0] est_ref_e4;
@@ -242,6 +249,8 @@ module ous_acq_est (
       est_alpha_high <= {AW{1'b0}};
       est_alpha_low <= {AW{1'b0}};
       est_lag_recip <= {RN_W{1'b0}};
+      est_rate_top <= {RW{1'b0}};
+      est_rate_bottom <= {RW{1'b0}};
       est_zone_e3 <= OUS_STEP_RESET;
       est_rstep <= {OUS_RSTEP_W{1'b0}};
       est_ref_e4 <= {OUS_ZF_REF_W{1'b0}};
@@ -256,6 +265,8 @@ module ous_acq_est (
         est_alpha_high <= est_alpha_max;
         est_alpha_low <= -est_alpha_max;
         est_lag_recip <= lag_recip(est_lag_cfg);
+        est_rate_top <= est_rate_max;
+        est_rate_bottom <= -est_rate_max;
       end
       if (est_start_at[2]) begin
         est_zone_e3 <= est_zone_cfg;
@@ -341,11 +352,10 @@ module ous_acq_est (
   end
 
   // E2: rate from the clamped angle of D, and the magnitude
+  // The clamp selects among finished rates rather than feeding the product,
+  // because the compare behind the CORDIC left no time for the multiply.
   wire signed [AW-1:0] est_alpha = cd_d_angle;
-  wire signed [AW-1:0] est_alpha_c = (est_alpha > est_alpha_high) ? est_alpha_high :
-      (est_alpha < est_alpha_low) ? est_alpha_low : est_alpha;
-  wire signed [AW+RN_W:0] est_rate_full = est_alpha_c * $signed({1'b0, est_lag_recip});
-  // The clamp keeps r within 2^17
+  wire signed [AW+RN_W:0] est_rate_full = est_alpha * $signed({1'b0, est_lag_recip});
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [AW+RN_W:0] est_rate_shift = est_rate_full >>> ({2'b00, est_lb_e2} + 4'd8);
   wire [CW+31:0] est_mag_wide = {{32{1'b0}}, cd_d_mag} << cd_d_shift;
@@ -366,7 +376,8 @@ module ous_acq_est (
     end else begin
       est_valid_r <= cd_d_valid;
       if (cd_d_valid) begin
-        est_rate <= est_rate_shift[RW-1:0];
+        est_rate <= (est_alpha > est_alpha_high) ? est_rate_top :
+            (est_alpha < est_alpha_low) ? est_rate_bottom : est_rate_shift[RW-1:0];
         est_mag <= est_mag_now;
         est_blocks <= est_blocks_e;
         est_pairs <= est_pairs_e;
