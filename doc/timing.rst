@@ -3,32 +3,41 @@ Timing
 
 Both tops meet their 3.0 ns clock at the ASAP7 slow corner after synthesis.
 The figures on this page come from one run of ``make synth`` on the
-full-size designs of both tops, on the design with the NCO that places
-every adjustment within its beat, the frequency limit and the shared
-prefix adder, with the constraints of ``syn/ous.sdc`` that layout uses
+full-size designs of both tops, on the current design (the stream's TDEST
+with the zone queue of the packer, the NCO on the shared prefix adder, one
+Booth digit encoder for the joint equalizer and acquisition's joint
+stage, and ``m`` registered for ACQ_STEP), with the constraints of ``syn/ous.sdc`` that layout uses
 (minimum and maximum delays on every port, 60 ps of clock uncertainty for
-setup, data pins only before placement). The run leaves its reports in
-``synth/ous_1r`` and ``synth/ous_2r`` under the build folder. No endpoint
-of either top has negative slack.
+setup and 20 ps for hold, data pins only before placement). The run leaves
+its reports in ``synth/ous_1r`` and ``synth/ous_2r`` under the build
+folder. No endpoint of either top has negative slack.
 
 ===================== ================================ ================================
 result                ``ous_1r``                       ``ous_2r``
 ===================== ================================ ================================
-worst slack           +6 ps (acquisition, CORDIC       +64 ps (acquisition, rate
-                      input)                           estimate)
+worst slack           +129 ps (acquisition, beat line  +12 ps (acquisition, demodulator
+                      from the equalizer)              lane positions)
 total negative slack  0                                0
-cells                 112,592 (18,193 registers)       215,154 (29,511 registers)
-cell area             18,606 um^2                      33,618 um^2
+cells                 120,301 (19,690 registers)       222,814 (31,021 registers)
+cell area             19,597 um^2                      34,584 um^2
 ===================== ================================ ================================
 
-The first run with these constraints missed by 14 ps in ``ous_2r``, in
-the angle of the lag CORDIC. Its two iterations a stage let the sign of
-the first iteration's ``y`` steer a shared add-subtract of the angle. The
-angle of a stage pair is now one of four constant sums of the previous
-angle, formed at once, which the two signs select, and the miss became
-+64 ps. A synthesis estimate of a path near zero moves by some tens of
-picoseconds between builds, so the slack of ``ous_1r`` is thin there.
-The layout figures below are the sign-off.
+The first build of this design missed by 23.9 ps in ``ous_1r``, at the
+rate register ``est_rate`` of the acquisition estimates. The clamp of the
+lag CORDIC's angle to the zone's limits stood in front of the 16 x 17-bit
+product with the lag's reciprocal, so the compare and the multiply shared
+one cycle. The rates at both limits are now formed when the stage takes
+its zone fields, as ``2 L round(2^16 / L)`` and its negative, and the
+compare only selects among them and the product of the unclamped angle.
+The rate is the same in every case and in the same cycle, and the slack
+went to +129 ps. The first run with the constraints of the earlier
+design missed by 14 ps in ``ous_2r``, in the angle of the lag CORDIC.
+Its two iterations a stage let the sign of the first iteration's ``y``
+steer a shared add-subtract of the angle. The angle of a stage pair is
+now one of four constant sums of the previous angle, formed at once,
+which the two signs select. A synthesis estimate of a path near zero
+moves by some tens of picoseconds between builds, so the slack of
+``ous_2r`` is thin there. The layout figures below are the sign-off.
 
 These are synthesis figures, so wire loads and buffering are estimates.
 The layout figures follow under `Layout`_. ``ous_2r`` is a little
@@ -41,17 +50,22 @@ The registers split as follows. The regressor history is the largest part
 of the LMS, and in ``ous_2r`` it is four beats longer (35 instead of 31)
 because the joint error comes three cycles later and an offset regressor
 reaches one beat further back. The synthesis drops the lanes of the
-oldest beat that no regressor reads.
+oldest beat that no regressor reads. The zone queue of the packer holds
+256 words of 4 bits in flops (one word is never used, because the count
+saturates at 255) and its read register, and it is more than a third of
+the packer.
 
 ======================================= ============ ============
 registers                               ``ous_1r``   ``ous_2r``
 ======================================= ============ ============
-acquisition (``ous_acq``)               5,037        6,809
-one equalizer with its LMS              4,283        4,493
-LMS of one equalizer (``ous_fse_lms``)  2,447        2,657
+acquisition (``ous_acq``)               5,374        7,156
+one equalizer with its LMS              4,301        4,511
+LMS of one equalizer (``ous_fse_lms``)  2,449        2,659
 regressor history of one equalizer      1,976        2,184
-joint equalizer (``ous_jeq``)                        1,208
+joint equalizer (``ous_jeq``)                        1,220
 slot 0 positions delayed to the LMS                  100
+packer (``ous_pck``)                    2,810        2,810
+zone queue of the pending closes        1,028        1,028
 ======================================= ============ ============
 
 Worst path of each unit
@@ -63,21 +77,21 @@ figures come from the per-unit reports ``timing_<unit>.rpt`` that
 ``make synth`` writes beside ``timing.rpt``, which include the two LMS
 modules on their own.
 
-=============== =============================================== ===================================== ====
-unit            start                                           end                                   ps
-=============== =============================================== ===================================== ====
-``ous_ctl``     ``u_itp.u_nco.itp_phase[1]``                    ``u_regs.ctl_rdata_q[30]``            284
-``ous_fe``      ``fe_gain_digits[16]``                          ``fe_data[11]``                       658
-``ous_fse``     ``fse_hist_s1[73]``                             ``g_lane[4].u_lane.fse_pair_s2[112]`` 553
-``ous_fse_lms`` ``fse_lms_mu_s1[2]``                            ``fse_lms_x_neg_s2[12]``              835
-``ous_acq``     ``u_block.bk_d_re[39]``                         ``u_cordic_lag.acq_y_s0[19]``         6
-``ous_lad``     ``g_reader[0].u_fse.g_lane[6].u_lane.fse_y[9]`` ``g_stage[0].g_data.data[69]``        2488
-``ous_itp``     ``u_nco.itp_phase[1]``                          ``u_nco.itp_cnt_s1[2]``               353
-``ous_tl``      ``u_ted.tl_tap_sum_s2[167]``                    ``u_ted.tl_sum_s3[24]``               160
-``ous_tl_lms``  ``u_itp.u_seq.itp_sf[0]``                       ``tl_err_neg_s1[0]``                  719
-``ous_sm``      ``u_tl.tl_sf[3]``                               ``sm_close_s1``                       700
-``ous_pck``     input ``axis_tready``                           ``u_fifo.pck_bypass_side_q[16]``      1102
-=============== =============================================== ===================================== ====
+=============== ======================================================== ========================================================= ====
+unit            start                                                    end                                                       ps
+=============== ======================================================== ========================================================= ====
+``ous_ctl``     input ``apb_paddr[8]``                                   ``u_regs.ctl_rdata_q[2]``                                 865
+``ous_fe``      ``fe_gain_digits[1]``                                    ``fe_data[3]``                                            704
+``ous_fse``     ``fse_hist_s1[73]``                                      ``g_lane[1].u_lane.fse_pair_s2[74]``                      523
+``ous_fse_lms`` ``fse_lms_err_s2``                                       ``fse_lms_acc[137]``                                      946
+``ous_acq``     ``g_reader[0].u_fse.fse_sf_line[16]``                    ``acq_line[1][30]``                                       129
+``ous_lad``     ``g_reader[0].u_fse.g_lane[7].u_lane.fse_y[9]``          ``g_stage[0].g_data.data[79]``                            2492
+``ous_itp``     ``g_reader[0].u_bank.g_lane[1].u_farrow.itp_pow3_s2[2]`` ``g_reader[0].u_bank.g_lane[1].u_farrow.itp_term_s3[24]`` 584
+``ous_tl``      ``u_ted.tl_tap_sum_s2[77]``                              ``u_ted.tl_sum_s3[24]``                                   193
+``ous_tl_lms``  ``u_itp.u_seq.itp_sf[3]``                                ``tl_err_neg_s1[3]``                                      928
+``ous_sm``      ``u_tl.tl_sf[3]``                                        ``sm_close_s1``                                           698
+``ous_pck``     input ``axis_tready``                                    ``u_fifo.u_side_ram.g_flop.rd_data_q[11]``                1323
+=============== ======================================================== ========================================================= ====
 
 In ``ous_2r`` the per-unit reports give these worst endpoints. The
 interpolator row covers the NCO and both banks. The front-end and
@@ -87,18 +101,18 @@ path.
 =============== =============================================== ======================================================= ====
 unit            start                                           end                                                     ps
 =============== =============================================== ======================================================= ====
-``ous_ctl``     input ``apb_paddr[7]``                          ``u_regs.ctl_rdata_q[18]``                              422
-``ous_fe``      ``fe_gain_digits[16]``                          ``fe_data[51]``                                         583
-``ous_fse``     ``fse_hist_s1[113]``                            ``g_lane[6].u_lane.fse_pair_s2[74]``                    514
-``ous_fse_lms`` ``fse_lms_flip``                                ``fse_lms_acc[0]``                                      604
-``ous_acq``     ``u_est.est_rate_mul[2][21]``                   ``u_est.est_rate_us[29]``                               64
-``ous_lad``     ``g_reader[1].u_fse.g_lane[0].u_lane.fse_y[9]`` ``g_stage[0].g_data.data[89]``                          2481
-``ous_itp``     ``u_nco.itp_lane_s1[1]``                        ``g_reader[0].u_bank.g_lane[0].u_farrow.itp_c2_s2[13]`` 362
-``ous_jeq``     ``jeq_digits_q[5]``                             ``jeq_part_s2[166]``                                    575
-``ous_tl``      ``u_ted.tl_tap_sum_s2[17]``                     ``u_ted.tl_sum_s3[23]``                                 127
-``ous_tl_lms``  ``g_joint.u_jeq.jeq_sf[3]``                     ``tl_err_neg_s1[2]``                                    846
-``ous_sm``      ``u_tl.tl_sf[3]``                               ``sm_close_s1``                                         626
-``ous_pck``     input ``axis_tready``                           ``u_fifo.pck_bypass_side_q[16]``                        1020
+``ous_ctl``     input ``apb_paddr[11]``                         ``u_regs.ctl_rdata_q[1]``                               630
+``ous_fe``      ``fe_gain_digits[16]``                          ``fe_data[0]``                                          618
+``ous_fse``     ``fse_hist_s1[113]``                            ``g_lane[1].u_lane.fse_pair_s2[36]``                    498
+``ous_fse_lms`` ``fse_lms_flip``                                ``fse_lms_acc[0]``                                      595
+``ous_acq``     ``g_reader[0].u_fse.fse_sf_line[16]``           ``u_demod.dm_pos_next[4][39]``                          12
+``ous_lad``     ``g_reader[1].u_fse.g_lane[1].u_lane.fse_y[9]`` ``g_stage[0].g_data.data[99]``                          2477
+``ous_itp``     ``u_nco.itp_lane_s1[2]``                        ``g_reader[1].u_bank.g_lane[4].u_farrow.itp_c2_s2[13]`` 382
+``ous_jeq``     ``jeq_digits_q[17]``                            ``jeq_part_s2[311]``                                    633
+``ous_tl``      ``u_ted.tl_tap_sum_s2[92]``                     ``u_ted.tl_sum_s3[24]``                                 170
+``ous_tl_lms``  ``g_joint.u_jeq.jeq_sf[3]``                     ``tl_err_neg_s1[3]``                                    867
+``ous_sm``      ``u_tl.tl_sf[3]``                               ``sm_close_s1``                                         657
+``ous_pck``     input ``axis_tready``                           ``u_fifo.u_side_ram.g_flop.rd_data_q[0]``               1397
 =============== =============================================== ======================================================= ====
 
 Acquisition
@@ -126,9 +140,11 @@ moving any result of the unit by a cycle:
   in carry-save form with one parallel-prefix add. The block sum of S4,
   40 bits wide with two readers, uses a parallel-prefix add as well.
 
-The worst path of ``ous_2r`` is now the lane positions of the
-demodulator, which start from the start-beat select, and in ``ous_1r`` the
-lag products of S5.
+The worst path of both tops now starts at the start-beat select, the
+sector flags of the equalizer's line. In ``ous_2r`` it ends at the lane
+positions of the demodulator (+12 ps), and in ``ous_1r`` at the beat line
+of acquisition (+129 ps). The estimate's rate register is described at the
+top of this page.
 
 Equalizer and LMS
 -----------------
@@ -137,14 +153,14 @@ The equalizer's worst path is the first product stage of the FIR. The LMS
 paths have plenty of margin in both tops: the regressor stage, where one
 9 x 7-bit product and an add share a cycle, and the tap update, which in
 ``ous_2r`` starts from the captured sign of the centre joint tap. The
-error sign in ``ous_tl_lms`` has more than 780 ps in both tops. The
+error sign in ``ous_tl_lms`` has more than 860 ps in both tops. The
 per-reader positions of slot 0 add 100 plain registers in ``ous_2r`` and
 no logic worth a path.
 
 The joint equalizer forms 70 products of ten bits by ten in its first two
 cycles. It met 3.0 ns only once the taps were kept as registered Booth
 digits and no select stood in front of the products (its design note
-gives the steps), and it has 637 ps to spare.
+gives the steps), and it has 633 ps to spare.
 
 NCO recurrence and the timing loop
 ----------------------------------
@@ -158,16 +174,19 @@ No select stands in front of the adders. The count and the signs that
 steer the pick come from parallel-prefix carries rather than from the
 sums, which synthesis maps as ripple adders and which would otherwise sit
 on the select. In a first build that took the count from the sums, the
-next phase had only 41 ps in ``ous_1r``. With the prefix carries the
-worst NCO endpoint is the count ``itp_cnt_s1`` with 337 ps in ``ous_1r``.
-In ``ous_2r`` the unit's worst endpoint lies in a Farrow bank (185 ps),
-so every NCO path there has more.
+next phase had only 41 ps in ``ous_1r``. The carries, signs and
+candidate sums now come from the shared prefix adder, and no NCO endpoint
+is the worst of its unit in either top. The worst interpolator endpoint is
+a Farrow stage in ``ous_1r`` (584 ps) and a Farrow bank fed from the NCO's
+lane register in ``ous_2r`` (382 ps), so every path of the recurrence has
+at least that much.
 
 The frequency limit and the hand-off copies of the jump are registered
 when their inputs arrive, a cycle or more ahead, and add nothing to the
-recurrence. The hand-off's ``m`` goes to ACQ_STEP in the NCO's own cycle,
-which makes the register file's read data the worst ``ous_ctl`` path
-(312 ps in ``ous_1r``).
+recurrence. The hand-off's ``m`` is registered before it goes to
+ACQ_STEP, so the register file's read data no longer starts in the NCO,
+and the worst ``ous_ctl`` path runs from the APB address (865 ps in
+``ous_1r``).
 
 The loop around it is counted in cycles:
 
@@ -203,7 +222,7 @@ extra instant's lane and mu, its outputs ``tl_loop_adj`` and
 detector sum, with the filter's sum mapped as a ripple of majority cells.
 The filter itself did not change, and the build above gives it positive
 slack again (the worst ``ous_tl`` endpoint is now the detector's S3 with
-97 ps).
+170 ps in ``ous_2r``).
 
 Layout
 ------
