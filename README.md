@@ -109,7 +109,7 @@ faults against the proofs and their checkers), `make targets-full` and
 
 | result | figure | make target |
 | --- | --- | --- |
-| synthesis at 3.0 ns, ASAP7 slow corner | no negative slack on either top; `ous_1r` 112,592 cells, worst +6 ps; `ous_2r` 215,154 cells, worst +64 ps | `make synth` |
+| synthesis at 3.0 ns, ASAP7 slow corner | no negative slack on either top; `ous_1r` 120,301 cells, worst +129 ps; `ous_2r` 222,814 cells, worst +12 ps | `make synth` |
 | layout of both tops, whole | every net routed (170,397 and 323,736); no router DRC violation; no negative setup or hold slack at the slow (WC) or fast (BC) corner: worst setup +383 ps and +422 ps at WC, worst hold +6.0 ps and +0.4 ps at BC | `make pnr` |
 | routed netlists against the RTL | proved equal on both tops, macros at their pins | `make pnr` |
 | gate-level runs of the synthesized tops | two top-level tests of `ous_1r` and one of `ous_2r` pass, and on both every control output is known when reset ends from X | `make gate` |
