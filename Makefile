@@ -149,6 +149,7 @@ include dv/gate/gate.mk
 include dv/det/unit/ctl/ctl.mk
 include dv/det/unit/eng/eng.mk
 include dv/det/unit/in/in.mk
+include dv/chain/chain.mk
 
 # Deliberate test bugs of the detector, the rows of the units whose own
 # tests pass: make mutants-det DET_MUTANT_UNITS=ous_det_eng
@@ -165,5 +166,5 @@ mutants-det:
 mutant-prove-det:
 	@python3 scripts/mutants.py --table $(DET_MUTANT_TABLE) prove $(ID) $(if $(VALID),--valid $(VALID))
 
-CI_TARGETS += test-det test-det-model test-det-eng test-det-in test-det-ctl mutants-det
-test: test-det test-det-model test-det-eng test-det-in test-det-ctl
+CI_TARGETS += test-det targets-det test-det-model test-det-eng test-det-in test-det-ctl mutants-det
+test: test-det targets-det test-det-model test-det-eng test-det-in test-det-ctl

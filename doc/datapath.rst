@@ -461,6 +461,43 @@ A late sampling phase gives a negative sum, so a positive gain pulls the
 instants earlier and lowers the step. Changing gear changes only ``kp`` and
 ``ki``, so the phase stays continuous.
 
+Choosing the target
+~~~~~~~~~~~~~~~~~~~
+
+The slicer compares ``z_k - g1 a_(k-1) - g2 a_(k-2)`` with 0, so the margin
+of every decision is ``g0`` alone, and ``g1`` and ``g2`` only cancel the two
+bauds before it. Software should therefore design the equalizer taps and the
+target together for the least mean-square error with ``g0`` held at 1 (a
+monic target), without a DC null, and take the decision delay that gives the
+least error against ``g0``. It then scales the taps and the target by the
+same factor, so that the largest equalizer tap is 500 (in FSE_TAP units).
+For example, at PW50/T 2.6 and OSR 2.00 at 16 dB this gives a target of
+141, 22, -49 at a delay of 7.875 samples, where the earlier design with a
+DC null gave 93, -23, -70. Decisions at the true instants are then wrong in
+8 % of data bits instead of 14 %, and over 2,000 sectors with acquisition
+in front 75 sectors slip instead of 529 (results page, Decisions and the
+target).
+
+The soft detector that follows the block never reads the TARGET word. Its
+profile holds a mean for every five-bit pattern, which software trains from
+known data on the zone's own stream (the detector's training page), so the
+means follow whatever response the equalizer leaves, target and residue
+alike. What the detector needs from the zone is a stream that stays inside
+its 8 bits and a response short enough for its five-bit patterns:
+
+- The equalized response should be close to the three taps of the target,
+  because a residue beyond ``a_(k-2)`` is not in the detector's patterns
+  and counts as noise. ``g0 > |g1| + |g2|`` is a margin rule of the slicer,
+  not of the detector. The monic design above keeps it by at least 44 codes
+  over PW50/T 1.6 to 2.6 and OSR 1.25 to 3.33.
+- The stream carries ``sat_8(round_2(z))``. With the largest equalizer tap
+  at 500, ``|g0| + |g1| + |g2|`` is at most 318 (80 stream LSB) over that
+  range, and noise at 16 dB drives the stream into saturation in fewer
+  than 1 in 10,000 samples. A zone that scales its taps up must keep that.
+- The target has no DC null. ``g0 + g1 + g2`` is 0.40 to 0.89 of ``g0`` in
+  the monic design, and the detector's training takes the means as they
+  come, with no such assumption.
+
 Sync-mark detector (ous_sm)
 ---------------------------
 
@@ -856,6 +893,9 @@ example, at OSR 1.535 a 112-baud window from baud 0 ends in beat
 ``s + 21``, and the two-reader hand-off beat ``s + 22`` has
 ``b0 = 120``. A jump that skips baud 120 then serves baud 121 first,
 although the deadline of 120 is met. A 96-baud window gives ``b0 = 105``.
+A hand-off that hold defers to a later beat can still have ``b0(t + 1) =
+DL``, and then serve baud ``D + 1`` first when the jump skips a baud.
+Software that needs the bound under hold too sets ``DL`` to ``D - 1``.
 
 Packer and FIFO (ous_pck)
 -------------------------
