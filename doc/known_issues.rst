@@ -255,6 +255,12 @@ Soft detector
   a sector's last window) is waived as equivalent at the top's ports; the
   unit's own ports can show it, for an end entry with a tail and no window
   before it, which the input unit never sends.
+- The detector's bit error rates and word lengths were measured on zones
+  whose target has a DC null (the front end's earlier design), which the
+  detector's channel keeps. The front end's harness now takes the monic
+  target for its slicer, whose residue beyond three taps is larger (its
+  noiseless stream departs from the target by up to 33 codes at PW50/T 2.6,
+  against 14 at 1.6); the detector has not been measured on it.
 - ``ous_det_fifo`` is the design of the packer's ``ous_pck_fifo`` (a RAM
   whose read register is the head, with a bypass register) with one data
   field instead of two. One module should serve both; the packer was left

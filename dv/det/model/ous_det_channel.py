@@ -34,12 +34,19 @@ STREAM_SCALE = 4.0
 PREAMBLE_BITS = 32
 
 
+# The detector's figures were measured on the zone design whose target has
+# the most energy and a DC null. The front end's harness has since moved to
+# the monic target for its slicer, whose longer residue the detector has not
+# been measured on, so the detector keeps the earlier form.
+TARGET_FORM = "whole"
+
+
 class Zone:
     """The front end's zone design at one PW50: FSE taps and 3-tap target in
     their register codes, and the delay of the equalized bit."""
 
-    def __init__(self, pw50_t, osr=OSR, snr_db=DESIGN_SNR):
-        delay, target, coef = oc.design_equalizer(osr, pw50_t, PEAK, snr_db)
+    def __init__(self, pw50_t, osr=OSR, snr_db=DESIGN_SNR, form=TARGET_FORM):
+        delay, target, coef = oc.design_equalizer(osr, pw50_t, PEAK, snr_db, form=form)
         self.pw50_t = pw50_t
         self.osr = osr
         self.delay = float(delay)
