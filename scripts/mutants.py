@@ -70,7 +70,7 @@ def shuf(items, seed):
     source = subprocess.run(
         ["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True, check=True
     ).stdout
-    src_path = os.path.join("build", "mutants", "random_source")
+    src_path = os.path.join(work_folder(), "random_source")
     os.makedirs(os.path.dirname(src_path), exist_ok=True)
     with open(src_path, "wb") as handle:
         handle.write(source)
@@ -79,6 +79,11 @@ def shuf(items, seed):
         ["shuf", f"--random-source={src_path}"], input=text, capture_output=True, text=True, check=True
     ).stdout
     return [items[int(i)] for i in out.split()]
+
+
+def work_folder():
+    """The build folder of one table's runs, so that two tables can run at once."""
+    return os.path.join("build", os.path.splitext(os.path.basename(TABLE))[0])
 
 
 def read_table():
@@ -241,7 +246,7 @@ def find(args):
     """
     rows = [row for row in read_table() if row["id"] in set(args.ids.split(","))]
     root = os.getcwd()
-    work = os.path.join(root, "build", "mutants")
+    work = os.path.join(root, work_folder())
     os.makedirs(work, exist_ok=True)
     jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
 
@@ -276,7 +281,7 @@ def run(args):
         print("mutants: no row selected")
         return 1
     root = os.getcwd()
-    work = os.path.join(root, "build", "mutants")
+    work = os.path.join(root, work_folder())
     os.makedirs(work, exist_ok=True)
     jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
     killed = survived = waived = 0
@@ -330,7 +335,7 @@ def prove(args):
     rows = {row["id"]: row for row in read_table()}
     row = rows[args.id]
     module = os.path.splitext(os.path.basename(row["file"]))[0]
-    work = os.path.abspath(os.path.join("build", "mutants", f"prove{row['id']}"))
+    work = os.path.abspath(os.path.join(work_folder(), f"prove{row['id']}"))
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(os.path.join(work, "gate"))
     with open(row["file"]) as handle:
@@ -368,7 +373,7 @@ def prove(args):
 
 def module_ports(module, sources, include):
     """Port names, directions and widths of a module, as synthesis reads it."""
-    out = os.path.abspath(os.path.join("build", "mutants", f"{module}_ports.json"))
+    out = os.path.abspath(os.path.join(work_folder(), f"{module}_ports.json"))
     script = f"read_verilog -I {include} {' '.join(sources)}; hierarchy -top {module}; proc; write_json {out}"
     subprocess.run(["yosys", "-q", "-p", script], check=True, capture_output=True)
     with open(out) as handle:
