@@ -7,6 +7,9 @@
   // the right instants are the bit centres of the 2T pattern.
   localparam longint EIGHT = longint'(8) <<< OUS_FRAC_W;
 
+  // The plan class comes after the tests that use it
+  typedef class acq_plan;
+
   // Beat index, in model cycles, of the start beat of the next gate_after
   longint acq_start_beat;
 
