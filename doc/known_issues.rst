@@ -240,11 +240,11 @@ Soft detector
 
 - ``make targets-det-full`` (2,000 sectors of 4,128 bauds at each of
   PW50/T 1.6, 2.0 and 2.6 through the RTL against the bit-true model) has
-  not finished; the short set, ``make targets-det``, is bit-exact in all
-  15 sectors.
-- The bit error rate figures are of the Python bit-true model, which the
-  RTL matches bit for bit in the short set and the chained run; the RTL
-  itself has not run the 2,000-sector points.
+  not been run. The RTL matches the bit-true model in every sector of the
+  runs that were made: 306 sectors of ``make targets-det
+  DET_SHORT_SECTORS=300 DET_SHORT_BAUDS=4128 DET_SEED=7``, the 15 of the
+  CI set, and the 1,000 of the chained run (``make test-chain-full``).
+  The bit error rate figures are of the Python bit-true model.
 - Of the engine's 12 mutant rows, 5 are killed by ``make test-det-eng``.
   Rows 7, 10 and 11 widen a zero pad that the assignment cuts off again,
   and rows 2, 4, 9 and 12 change only the reset value of a register whose

@@ -14,8 +14,9 @@ prediction. Every figure below names the make target that produced it.
 target                         figure                       make target
 ============================== ============================ =====================
 bit-exact against the bit-true 15 of 15 sectors of the      ``targets-det``
-model in every sector          short set; the full set is
-                               below
+model in every sector          short set; 306 of 306 sectors
+                               (134,130 beats) of the longer
+                               set below
 bit-true model within 0.2 dB   0.00, 0.02 and 0.02 dB at    ``study-det-ber``
 of the float model at BER 1e-4 PW50/T 1.6, 2.0 and 2.6
 PDNP gain over one class       1.02, 1.32 and above 7.4 dB  ``study-det-ber``
@@ -181,9 +182,12 @@ profile, a profile invalidated between sectors, an input bad flag) and
 output ready in 70 % of cycles. The full set has 2,000 sectors of 4,128
 bauds at each PW50, at the float model's BER 1e-4 SNR.
 
-The short set is bit-exact in all 15 sectors and 698 output beats. The
-full set's figure is given in the table at the top when its run has ended,
-and the known issues say whether it has.
+The short set is bit-exact in all 15 sectors and 698 output beats. A
+longer set of the same kind, ``make targets-det DET_SHORT_SECTORS=300
+DET_SHORT_BAUDS=4128 DET_SEED=7`` (306 sectors, most of 4,128 bauds, with
+the framing corners and the output ready in 70 % of cycles), is bit-exact
+in all 306 sectors and 134,130 output beats. The full set of 2,000 sectors
+at each PW50 has not been run through the RTL.
 
 Chained run
 -----------

@@ -186,7 +186,7 @@ Single targets: `make test-det`, `make test-det-eng`, `make test-det-in`,
 
 | result | figure | make target |
 | --- | --- | --- |
-| RTL against the Python bit-true model | bit-exact in 15 of 15 sectors of the short set | `make targets-det` |
+| RTL against the Python bit-true model | bit-exact in 15 of 15 sectors of the CI set, and in 306 of 306 sectors (134,130 beats, most of 4,128 bauds) of a longer set | `make targets-det`, `make targets-det DET_SHORT_SECTORS=300 DET_SHORT_BAUDS=4128 DET_SEED=7` |
 | bit-true model against the floating-point model at BER 1e-4 (target within 0.2 dB) | 0.00, 0.02 and 0.02 dB at PW50/T 1.6, 2.0 and 2.6 | `make study-det-ber` |
 | gain of PDNP over one class without prediction | 1.02, 1.32 and more than 7.4 dB at PW50/T 1.6, 2.0 and 2.6 | `make study-det-ber` |
 | chained run `ous_1r` into `ous_det`, 22 dB, PW50/T 2.0 | both blocks bit-exact against their models; BER 9.0e-6 (37 errors in 4,096,000 data bits) | `make test-chain-full` |
