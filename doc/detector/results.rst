@@ -14,9 +14,8 @@ prediction. Every figure below names the make target that produced it.
 target                         figure                       make target
 ============================== ============================ =====================
 bit-exact against the bit-true 15 of 15 sectors of the      ``targets-det``
-model in every sector          short set; 306 of 306 sectors
-                               (134,130 beats) of the longer
-                               set below
+model in every sector          short set, 306 of 306 of a
+                               longer set (Bit-exact runs)
 bit-true model within 0.2 dB   0.00, 0.02 and 0.02 dB at    ``study-det-ber``
 of the float model at BER 1e-4 PW50/T 1.6, 2.0 and 2.6
 PDNP gain over one class       1.02, 1.32 and above 7.4 dB  ``study-det-ber``
