@@ -13,9 +13,10 @@ Missed targets
 Every requirement target is missed at 16 dB input SNR with acquisition in
 front. The best figure below is from ``make targets-full`` (2,000
 sectors, ``ous_1r``) unless it names another target, and the results page
-has the rest. Every figure was measured on the current NCO, which places
-every adjustment within its beat, and with the harness's monic target. The block and its Python copy agree bit for bit in
-every sector of both tops, so none of these is a datapath fault.
+has the rest. Every figure was measured on the current design and NCO,
+which places every adjustment within its beat, with the harness's monic
+target. The block and its Python copy agree bit for bit in every sector
+of both tops, so none of these is a datapath fault.
 
 ============================ =============================== ==============================================
 target                       best figure                     reason
@@ -91,6 +92,20 @@ Checks not run
 ================================== ============================================
 check                              reason
 ================================== ============================================
+line and branch coverage           ``make coverage`` stops before any run,
+(``make coverage``)                because Verilator refuses the top-level
+                                   testbench. A task of ``ous_tests``
+                                   (``t_acq_latency`` in
+                                   dv/tb/ous_tests_acq.svh) declares a
+                                   variable of the nested class ``acq_plan``
+                                   before the class itself, which the
+                                   simulator accepts and Verilator does not,
+                                   so no coverage of the current RTL is
+                                   measured and the coverage figures of the
+                                   verification page are those of the earlier
+                                   testbench. A forward declaration of the
+                                   class ahead of the task would let the
+                                   build through.
 gate-level test of a routed        ``make gate`` runs the synthesized netlists
 netlist                            of both tops, with zero delays and no
                                    timing checks. The routed netlists are
@@ -121,16 +136,13 @@ Murphi models of the protocol      Not written. The block's main job is not a
 Weaknesses
 ----------
 
-- The layouts of ``make pnr`` carry 31,880 (``ous_1r``) and 52,219
-  (``ous_2r``) hold buffers, about a fifth of their standard cells, because
-  the 60 ps clock uncertainty counted for hold as well as setup. The hold
-  repair during clock tree synthesis stopped at the flow's buffer limit,
-  and the repair after global routing finished the job. Hold now has 20 ps
-  of its own for skew and extraction error, without the jitter share. The
-  20 ps is an allowance, since the margin that skew and extraction error
-  need at the fast corner has not been measured, and ``make pnr`` has not
-  been run with it, so the hold figures of the timing page are still those
-  of 60 ps.
+- Hold has a clock uncertainty of 20 ps for skew and extraction error,
+  without the jitter share that setup keeps. The 20 ps is an allowance,
+  because the margin that skew and extraction error need at the fast
+  corner has not been measured. With it the layouts of ``make pnr`` carry
+  7,845 (``ous_1r``) and 14,827 (``ous_2r``) hold buffers, against 31,880
+  and 52,219 when hold took the full 60 ps, and keep +8.5 and +8.6 ps of
+  hold slack at the fast corner.
 - No top-level test writes the zone table of a zone while a sector of
   that zone runs, so ``a_sector_bank`` of ``ous_ctl_stage_chk`` cannot fail
   there. With bus writes planted to go to the live bank, every run of

@@ -269,7 +269,11 @@ copy and the report). Both print every miss with its sector and seed, and
 the counts below are taken from those lists. Every zone runs acquisition
 with LMS and the frequency limit off, and every sector starts at a random
 phase. Both columns were measured on the current NCO, with REF as the
-harness now programs it, the monic target and the new draws.
+harness now programs it, the monic target and the new draws. The full set
+ran again on the release design, whose acquisition clamps its rate after
+the product rather than before it (timing page), and gave the same
+figures and the same list of misses, in 26 minutes on 2 jobs of a machine
+loaded 3 to 5 times over.
 
 ============================ ====================== ========================= =========================
 target                       requirement            reduced set, 48 sectors   full set, 2,000 sectors
