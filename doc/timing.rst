@@ -242,31 +242,31 @@ the negative slacks, so 0 means that no endpoint fails.
 ============================== ================== ==================
 result                         ``ous_1r``         ``ous_2r``
 ============================== ================== ==================
-nets routed                    170,397 of 170,397 323,736 of 323,736
+nets routed                    153,734 of 153,734 293,872 of 293,872
 router DRC violations          0                  0
-setup slack, WC (worst, total) +383.1 ps, 0.0 ps  +422.4 ps, 0.0 ps
-hold slack, WC (worst, total)  +39.0 ps, 0.0 ps   +43.6 ps, 0.0 ps
-setup slack, BC (worst, total) +1433.6 ps, 0.0 ps +1460.5 ps, 0.0 ps
-hold slack, BC (worst, total)  +6.0 ps, 0.0 ps    +0.4 ps, 0.0 ps
-standard cells, taps included  155,215            289,071
+setup slack, WC (worst, total) +615.6 ps, 0.0 ps  +592.6 ps, 0.0 ps
+hold slack, WC (worst, total)  +41.1 ps, 0.0 ps   +37.4 ps, 0.0 ps
+setup slack, BC (worst, total) +1540.4 ps, 0.0 ps +1525.9 ps, 0.0 ps
+hold slack, BC (worst, total)  +8.5 ps, 0.0 ps    +8.6 ps, 0.0 ps
+standard cells, taps included  139,503            259,951
 macros                         5                  5
-cell and macro area            22,097 um^2        39,584 um^2
-core area                      41,357 um^2        74,690 um^2
-utilization                    53 %               53 %
+cell and macro area            21,002 um^2        37,267 um^2
+core area                      43,515 um^2        76,800 um^2
+utilization                    48 %               49 %
 ============================== ================== ==================
 
 Both tops go through whole, so no unit is laid out on its own. The flow
-took 4 minutes for ``ous_1r`` and 5 for ``ous_2r`` on six threads, not
-counting synthesis, and the whole of ``make pnr``, synthesis and
-equivalence included, 18 minutes beside a CI run. The standard cells
-count the tap, tie, clock tree, repair and hold cells the flow adds to the
-netlist (112,592 and 215,154 cells after synthesis), and the five macros
-are the four ``fakeram7_256x32`` of the zone table and the
+took 10 minutes for ``ous_1r`` and 32 for ``ous_2r`` on two threads of
+a machine loaded 3 to 5 times over, not counting synthesis, and the whole
+of ``make pnr``, synthesis and equivalence included, 64 minutes. The
+standard cells count the tap, tie, clock tree, repair and hold cells the
+flow adds to the netlist (120,301 and 222,814 cells after synthesis), and
+the five macros are the four ``fakeram7_256x32`` of the zone table and the
 ``fakeregfile_64x64`` of the output FIFO. Both routed netlists are proved
 equal to their RTL.
 
 The synthesis run inside ``make pnr`` gives the same netlists and
-estimates as ``make synth`` above (+6 ps and +64 ps). Its estimate takes
+estimates as ``make synth`` above (+129 ps and +12 ps). Its estimate takes
 the clock as ideal and the wires by fan-out, and the routed design has
 more margin at the slow corner, as the table shows. An earlier layout
 flow, on the design before the CORDIC change and the final NCO, had
@@ -288,20 +288,21 @@ step, the sign-off included, times them.
 Hold is the tight side, at the fast corner. The clock tree takes about
 250 ps to reach a register there (400 ps at the slow corner), against 50 ps
 of minimum input delay. Short register-to-register paths therefore need
-added delay. With 60 ps of clock uncertainty for hold as well as setup,
-the flow added 31,880 hold buffers to ``ous_1r`` and 52,219 to ``ous_2r``,
-about a fifth of their standard cells, and the table above is from those
-layouts. The fast-corner hold slack of ``ous_2r`` is the thinnest figure of the
-layout (+0.4 ps). The repair aims at 10 ps of hold slack on the estimated wires
-(``HOLD_SLACK_MARGIN``), because the extracted wires of the routed design
-can take some of it back. Our first ``ous_2r`` layout, with the repair
-aimed at 0 ps, missed hold at the fast corner by 0.1 ps (from
-``u_tl.tl_target_q[27]`` to ``u_tl.u_ted.tl_target_s1[27]``).
+added delay. The constraints give hold an uncertainty of its own, 20 ps,
+for clock skew and the error of the extracted wires, while setup keeps
+60 ps, which also covers the clock's cycle-to-cycle jitter. A hold check
+launches and captures on the same clock edge, so that jitter does not
+enter it. The 20 ps is an allowance, not a measured figure.
 
-The constraints now give hold an uncertainty of its own, 20 ps, for clock
-skew and the error of the extracted wires. Setup keeps 60 ps, which also
-covers the clock's cycle-to-cycle jitter. A hold check launches and
-captures on the same clock edge, so that jitter does not enter it. The
-20 ps is an allowance, not a measured figure, and ``make pnr`` has not been
-run with it yet, so the hold buffer counts and the hold slacks above are
-those of the earlier constraints.
+With it the flow added 7,845 hold buffers to ``ous_1r`` (6,161 during
+clock tree synthesis and 1,684 after global routing) and 14,827 to
+``ous_2r`` (12,036 and 2,791), about a twentieth of their standard cells.
+With 60 ps for hold as well, the earlier layouts had needed 31,880 and
+52,219, about a fifth, and the repair during clock tree synthesis had
+stopped at the flow's buffer limit. The repair aims at 10 ps of hold
+slack on the estimated wires (``HOLD_SLACK_MARGIN``), because the
+extracted wires of the routed design can take some of it back, and the
+fast-corner hold slack after extraction is +8.5 ps (``ous_1r``) and
++8.6 ps (``ous_2r``). Our first ``ous_2r`` layout, with the repair aimed
+at 0 ps, missed hold at the fast corner by 0.1 ps (from
+``u_tl.tl_target_q[27]`` to ``u_tl.u_ted.tl_target_s1[27]``).
