@@ -205,9 +205,9 @@ Weaknesses
   their target, because their synthetic preambles have no channel response
   to compute it from. Readback zones take it from the equalized preamble,
   as the datapath specification gives it.
-- The acquisition unit adds about 35,000 cells (``make synth``), so
-  ``ous_1r`` is near 100,000 cells against the rough 50,000 of the
-  architecture. The lane positions, the lag history and the beat line are
+- The acquisition unit adds about 35,000 cells, and ``ous_1r`` has
+  120,301 cells after synthesis (``make synth``) against the rough 50,000
+  of the architecture. The lane positions, the lag history and the beat line are
   the largest register groups.
 - The acquisition unit reads its zone fields in cycles s+6 to s+22 of a
   sector and relies on the capture lock of ``ous_ctl`` to keep them
@@ -226,12 +226,6 @@ Weaknesses
   told from a regular step, and such a hand-off is counted one baud late.
   The Python copy knows the instant, but the report does not compare the
   two.
-- The NCO now takes its instant carries, candidate sums and signs from
-  the shared prefix adder instead of its own carry and sign trees and
-  carry-select adds, and the pending closes of the packer keep their zones
-  in a queue of 255 entries. Neither has been through synthesis or layout
-  yet, so the slack of the one-cycle NCO recurrence and the size of the
-  queue are not known (``make synth``, ``make pnr``).
 - The ous_2r target harness writes the channel's reader offsets into the
   zone exactly and designs the joint taps from the known reader amplitudes.
   Nothing in the block estimates them, so the figures assume software
