@@ -1195,50 +1195,50 @@ one-reader full set does.
 ============================ ====================== ===============================
 target                       requirement            full set, 2,000 sectors
 ============================ ====================== ===============================
-acquisition phase error      at most 4 % of T at    met in 1,316, median 0.028 T,
-                             baud 120 in 99 % of    99th percentile 0.12 T
+acquisition phase error      at most 4 % of T at    met in 1,297, median 0.029 T,
+                             baud 120 in 99 % of    99th percentile 0.13 T
                              sectors
-acquisition frequency error  at most 100 ppm at     met in 257, median 389 ppm,
-                             baud 120 in 99 % of    99th percentile 1,625 ppm
+acquisition frequency error  at most 100 ppm at     met in 252, median 398 ppm,
+                             baud 120 in 99 % of    99th percentile 1,707 ppm
                              sectors
-tracking RMS timing error    at most 0.03 T         met in 143, median 0.041 T,
+tracking RMS timing error    at most 0.03 T         met in 140, median 0.041 T,
                                                     without a slip median
                                                     0.041 T, worst 0.157 T
-cycle slips                  none                   21 in 11 sectors
-output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 406 of 432, worst loss
-                             model                  3.41 dB
-output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 880 of 888, worst loss
+cycle slips                  none                   33 in 14 sectors
+output SNR, OSR 1.25 to 1.70 within 0.5 dB of the   met in 401 of 432, worst loss
+                             model                  4.39 dB
+output SNR, OSR 1.70 to 2.60 within 0.5 dB of the   met in 879 of 888, worst loss
                              model                  4.60 dB
 output SNR, OSR 2.60 to 3.33 within 0.5 dB of the   met in 680 of 680, worst loss
                              model                  0.40 dB
-sync index                   exact                  exact in 1,993, off in 7
-sync fractional phase        within 1/32 T of the   met in 894, median 0.036 T
+sync index                   exact                  exact in 1,990, off in 10
+sync fractional phase        within 1/32 T of the   met in 892, median 0.036 T
                              model
-gain of two readers over     none (reported)        model 1.61 dB, block 1.84 dB
+gain of two readers over     none (reported)        model 1.61 dB, block 1.86 dB
 one, mean
 ============================ ====================== ===============================
 
-This run (``make targets-2r-full TGT2_BYPASS=0``) is on the monic target
-and the new draws, and took 29 minutes on 2 jobs. The model's output SNR
-is about 9.1 dB in every OSR band, against about 7.5 dB for one reader,
-and the sectors cover clock offsets up to 500 ppm. No sector failed
-acquisition. 1,980 sectors handed off between baud 101 and baud 120, and
-20 at baud 121, one baud past the requirement, so they miss both
-acquisition targets. All 20 run the 112-baud window at OSR 1.47 to 2.07.
-This run was made before the harness's window rule for two readers and
-its reading of the hand-off baud were corrected (datapath specification,
-two-reader hand-off), so it does not show whether the corrected rule
-moves them to the 96-baud window. In 31 sectors, all with the 96-baud window,
-the NCO at baud 120 is more than 0.02 T from where the jump was aimed,
-which has not been traced either.
+This run (``make targets-2r-full TGT2_BYPASS=0``) is the release run, on
+the monic target, the new draws and the harness's corrected window rule
+and hand-off baud for two readers. It took 42 minutes on 2 jobs of a
+machine loaded 3 to 5 times over. The model's output SNR is about 9.1 dB
+in every OSR band, against about 7.5 dB for one reader, and the sectors
+cover clock offsets up to 500 ppm. No sector failed acquisition, and
+every sector's new timing served its first baud between baud 101 and
+baud 119. The rule gave the 96-baud window to 450 zones and the 112-baud
+window to 1,550. The run before the correction had 20 sectors handing
+off at baud 121, all with the 112-baud window at OSR 1.47 to 2.07, and
+with the rule none is late. In 52 sectors, all with the 96-baud window,
+the NCO at baud 120 is more than 0.02 T from where the jump was aimed
+(31 before the correction), which has not been traced.
 
-Two readers slip far less than one. 11 sectors slip, against 75 for
-``ous_1r`` on the same draws, 143 sectors reach 0.03 T RMS against 1, and
-1,966 keep their output SNR within 0.5 dB of the model against 1,870.
-13 sectors meet every target. A sector without a slip loses a median of
+Two readers slip far less than one. 14 sectors slip, against 75 for
+``ous_1r`` on the same draws, 140 sectors reach 0.03 T RMS against 1, and
+1,960 keep their output SNR within 0.5 dB of the model against 1,870.
+15 sectors meet every target. A sector without a slip loses a median of
 0.14 dB (0.22, 0.14 and 0.10 dB in the three OSR bands). The block's
-mean gain of 1.84 dB exceeds the model's 1.61 dB because the one-reader
-reference slips more, and its median is 1.71 dB. The least gain, -1.89
+mean gain of 1.86 dB exceeds the model's 1.61 dB because the one-reader
+reference slips more, and its median is 1.72 dB. The least gain, -1.89
 dB, is in a sector where ``ous_2r`` slips twice. With the earlier target
 and draws the same set had 80 slipping sectors, 87 sectors within 0.03 T,
 1,820 within 0.5 dB and a mean gain of 2.79 dB (model 1.89 dB), and on
