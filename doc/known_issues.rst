@@ -23,15 +23,15 @@ target                       best figure                     reason
 ============================ =============================== ==============================================
 acquisition phase error,     55.4 % of sectors (1,107),      The Cramer-Rao bound over the longest window
 4 % of T at baud 120 in      median 0.035 T. ``ous_2r``      allowed is 0.042 to 0.056 T at baud 120 (one
-99 % of sectors              meets it in 65.8 % (1,316,      standard deviation), 2.7 to 3.6 times what
+99 % of sectors              meets it in 64.9 % (1,297,      standard deviation), 2.7 to 3.6 times what
                              ``make targets-2r-full          99 % of sectors need.
                              TGT2_BYPASS=0``).
 acquisition frequency error, 10.8 % of sectors (215),        The Cramer-Rao bound is 583 to 787 ppm, 15 to
 100 ppm at baud 120 in 99 %  median 517 ppm. ``ous_2r``      20 times what 99 % of sectors need. The
-of sectors                   meets it in 12.9 % (257).       estimate is close to the bound.
+of sectors                   meets it in 12.6 % (252).       estimate is close to the bound.
 tracking RMS timing error,   1 of 2,000 sectors; median      Decision errors, and the loop itself. At 22 dB
 0.03 T                       0.056 T without a slip.         input SNR the median is 0.028 T (``make
-                             ``ous_2r`` meets it in 143,     study-ppm``, earlier target). With the written
+                             ``ous_2r`` meets it in 140,     study-ppm``, earlier target). With the written
                              median 0.041 T without a slip.  bits as decisions it is still 0.042 T, met
                                                              in 30 sectors (``make study-slips
                                                              SLIP_SECTORS=2000``). A wider data gear is
@@ -42,7 +42,7 @@ tracking RMS timing error,   1 of 2,000 sectors; median      Decision errors, an
                                                              NCO).
 no cycle slips               1,925 of 2,000 sectors without  Decision errors. At the true instants the
                              a slip (246 slips in 75).       slicer errs on 1.4, 3.2 and 8.1 % of the
-                             ``ous_2r`` has 1,989.           bits at PW50/T 1.6, 2.0 and 2.6, where an
+                             ``ous_2r`` has 1,986.           bits at PW50/T 1.6, 2.0 and 2.6, where an
                                                              ideal MMSE-DFE would err on 0.7, 1.2 and
                                                              2.9 % and the matched-filter bound allows
                                                              0.4, 0.6 and 1.1 % (``make study-bounds``).
@@ -55,24 +55,23 @@ no cycle slips               1,925 of 2,000 sectors without  Decision errors. At
                                                              TGT_DESIGN=whole``).
 output SNR within 0.5 dB of  1,870 of 2,000 sectors; median  Slipping sectors, and about 0.2 dB of
 the model                    loss 0.17 dB without a slip.    interpolator error at OSR 1.25.
-                             ``ous_2r`` has 1,966.
+                             ``ous_2r`` has 1,960.
 sync index exact             1,968 of 2,000 sectors.         Slips and timing error ahead of the mark.
-                             ``ous_2r`` has 1,993.
+                             ``ous_2r`` has 1,990.
 sync fractional phase within 690 of 2,000 sectors, median    The timing error at the mark.
-1/32 T                       0.046 T. ``ous_2r`` has 894,
+1/32 T                       0.046 T. ``ous_2r`` has 892,
                              median 0.036 T.
 ============================ =============================== ==============================================
 
 ``ous_2r`` misses the same targets on the full set with acquisition in
 front, LMS off and its own loop gains and window (``make targets-2r-full
 TGT2_BYPASS=0``, 2,000 sectors, monic target), with the figures above. It
-slips in 11 sectors against 75 for ``ous_1r``, and the block's mean gain
-over reader 0 alone is 1.84 dB (model 1.61 dB). No sector failed
-acquisition. That run was made before the harness's window rule for two
-readers and its reading of the hand-off baud were corrected, and it found
-20 sectors handing off at baud 121; with the corrected rule, on the
-earlier target, every sector's new timing served its first baud between
-baud 101 and baud 120.
+slips in 14 sectors against 75 for ``ous_1r``, and the block's mean gain
+over reader 0 alone is 1.86 dB (model 1.61 dB). No sector failed
+acquisition, and with the harness's corrected window rule every sector's
+new timing served its first baud between baud 101 and baud 119. In 52
+sectors, all with the 96-baud window, the NCO at baud 120 is more than
+0.02 T from where the jump was aimed, which has not been traced.
 
 The soft detector misses its throughput and latency requirements under
 back-to-back input. Sectors of two windows or more stall the input at most
