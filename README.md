@@ -11,7 +11,16 @@ sync-mark stamp gives the baud index and the NCO phase of the mark in
 1/64-sample steps. It ships as `ous_1r` for one reader and `ous_2r` for two
 readers that share one NCO and are combined by a joint equalizer.
 
-Release 1.0.
+Release 1.0. The front end has changed since then: the stream carries the
+sector's zone as TDEST, the NCO is built on the shared prefix adder, one
+Booth encoder serves the joint products, ACQ_STEP `m` is registered,
+acquisition clamps its rate after the product, and hold has its own 20 ps
+clock uncertainty. The target harness now designs a monic target without a
+DC null and shortens the window of two readers where the deadline needs
+it. On the changed design synthesis, layout, equivalence, the gate-level
+runs, both full target sets and the mutants have passed again, but `make
+coverage` has not, because its testbench build stops
+(`doc/known_issues.rst`), so the release stays at 1.0.
 
 ```
                                +-> ous_acq (preamble phase and frequency) --+
@@ -112,22 +121,22 @@ faults against the proofs and their checkers), `make targets-full` and
 | result | figure | make target |
 | --- | --- | --- |
 | synthesis at 3.0 ns, ASAP7 slow corner | no negative slack on either top; `ous_1r` 120,301 cells, worst +129 ps; `ous_2r` 222,814 cells, worst +12 ps | `make synth` |
-| layout of both tops, whole | every net routed (170,397 and 323,736); no router DRC violation; no negative setup or hold slack at the slow (WC) or fast (BC) corner: worst setup +383 ps and +422 ps at WC, worst hold +6.0 ps and +0.4 ps at BC | `make pnr` |
+| layout of both tops, whole | every net routed (153,734 and 293,872); no router DRC violation; no negative setup or hold slack at the slow (WC) or fast (BC) corner, with 20 ps of hold uncertainty: worst setup +616 ps and +593 ps at WC, worst hold +8.5 ps and +8.6 ps at BC | `make pnr` |
 | routed netlists against the RTL | proved equal on both tops, macros at their pins | `make pnr` |
 | gate-level runs of the synthesized tops | two top-level tests of `ous_1r` and one of `ous_2r` pass, and on both every control output is known when reset ends from X | `make gate` |
 | interpolator output to NCO, NCO to NCO | 5 and 9 cycles (`ous_1r`), 8 and 12 (`ous_2r`), measured at the top level | `make test-top`, `make test-top-2r` (`loop_latency`) |
 | NCO placement rule | every loop adjustment and hand-off jump takes full effect by the end of the beat after it, and each baud's instant equals the model's, at steps 8/7 (clamped), 65/56, 8/6, 8/5, 2, 8/3 and 3.75 | `make test-top` (`nco_steps`, `nco_handoff`), `make test-itp` |
 | RTL against the Python copy of the datapath | bit-exact in every sector of both tops, acquisition registers and baud instants included: 2,000 of 2,000 (`ous_1r`) and 2,000 of 2,000 (`ous_2r`, acquisition in front) | `make targets-full`, `make targets-2r-full TGT2_BYPASS=0` |
-| acquisition phase error at baud 120 within 4% T (target 99% of sectors) | 56.7% (`ous_1r`), 65.8% (`ous_2r`), missed; the Cramer-Rao bound is 0.042 to 0.056 T | `make targets-full`, `make targets-2r-full TGT2_BYPASS=0`, `make study-bounds` |
-| acquisition frequency error within 100 ppm (target 99%) | 11.5%, median 493 ppm (`ous_1r`), 14.0% (`ous_2r`), missed; the bound is 583 to 787 ppm | as above |
-| tracking RMS timing error (target 0.03 T) | median 0.061 T without a slip, met in 2 of 2,000 (`ous_1r`); 0.043 T, met in 88 (`ous_2r`); missed | as above |
-| cycle slips (target none) | in 537 of 2,000 sectors (`ous_1r`) and 87 (`ous_2r`), missed; none with the written bits as decisions | as above, `make study-slips SLIP_SECTORS=2000` |
-| output SNR within 0.5 dB of the floating-point model | 1,260 of 2,000 (`ous_1r`), 1,816 (`ous_2r`), missed | as above |
-| sync index exact | 1,791 of 2,000 (`ous_1r`), 1,939 (`ous_2r`), missed | as above |
-| sync fractional phase within 1/32 T | 615 of 2,000 (`ous_1r`), 842 (`ous_2r`), missed | as above |
-| `ous_2r` gain of two readers over reader 0 alone | 2.83 dB mean (model 1.89 dB) | `make targets-2r-full TGT2_BYPASS=0` |
-| frequency limit at 2,000 ppm of the step, first 500 sectors | slips 427 without it, 413 with it | `make targets-full TGT_FULL_SECTORS=500 TGT_FLIM=2000` |
-| RTL line and branch coverage points | 99.1% and 97.7% (`ous_1r`), 99.0% and 98.0% (`ous_2r`), every cover point of the test plan hit | `make coverage` |
+| acquisition phase error at baud 120 within 4% T (target 99% of sectors) | 55.4% (`ous_1r`), 64.9% (`ous_2r`), missed; the Cramer-Rao bound is 0.042 to 0.056 T | `make targets-full`, `make targets-2r-full TGT2_BYPASS=0`, `make study-bounds` |
+| acquisition frequency error within 100 ppm (target 99%) | 10.8%, median 517 ppm (`ous_1r`), 12.6%, median 398 ppm (`ous_2r`), missed; the bound is 583 to 787 ppm | as above |
+| tracking RMS timing error (target 0.03 T) | median 0.056 T without a slip, met in 1 of 2,000 (`ous_1r`); 0.041 T, met in 140 (`ous_2r`); missed | as above |
+| cycle slips (target none) | in 75 of 2,000 sectors (`ous_1r`) and 14 (`ous_2r`), missed; none with the written bits as decisions | as above, `make study-slips SLIP_SECTORS=2000` |
+| output SNR within 0.5 dB of the floating-point model | 1,870 of 2,000 (`ous_1r`), 1,960 (`ous_2r`), missed | as above |
+| sync index exact | 1,968 of 2,000 (`ous_1r`), 1,990 (`ous_2r`), missed | as above |
+| sync fractional phase within 1/32 T | 690 of 2,000 (`ous_1r`), 892 (`ous_2r`), missed | as above |
+| `ous_2r` gain of two readers over reader 0 alone | 1.86 dB mean (model 1.61 dB) | `make targets-2r-full TGT2_BYPASS=0` |
+| frequency limit at 2,000 ppm of the step, first 500 sectors, earlier target | slips 427 without it, 413 with it | `make targets-full TGT_FULL_SECTORS=500 TGT_FLIM=2000` |
+| RTL line and branch coverage points | not measured on the current testbench, whose build under Verilator stops (`doc/known_issues.rst`); the earlier testbench reached 99.1% and 97.7% (`ous_1r`), 99.0% and 98.0% (`ous_2r`), every cover point of the test plan hit | `make coverage` |
 | proofs | 9 of 9 pass: the packer's 5 tasks, the coast invariant, the zone banks, the staging and the output FIFO | `make formal` |
 | planted faults of the proofs | 10 of 10: each proof fails on its fault, and so does one of its bound checker's assertions in simulation (for bus writes to the live bank only in `make twin-ctl`, not in the top-level tests) | `make formal-twins` |
 | mutants | 30 rows: 23 killed, 5 proved equivalent, 2 waived as equivalent at the ports | `make mutants` |
