@@ -13,24 +13,25 @@ Missed targets
 Every requirement target is missed at 16 dB input SNR with acquisition in
 front. The best figure below is from ``make targets-full`` (2,000
 sectors, ``ous_1r``) unless it names another target, and the results page
-has the rest. Every figure was measured on the current NCO, which places
-every adjustment within its beat, and with the harness's monic target. The block and its Python copy agree bit for bit in
-every sector of both tops, so none of these is a datapath fault.
+has the rest. Every figure was measured on the current design and NCO,
+which places every adjustment within its beat, with the harness's monic
+target. The block and its Python copy agree bit for bit in every sector
+of both tops, so none of these is a datapath fault.
 
 ============================ =============================== ==============================================
 target                       best figure                     reason
 ============================ =============================== ==============================================
 acquisition phase error,     55.4 % of sectors (1,107),      The Cramer-Rao bound over the longest window
 4 % of T at baud 120 in      median 0.035 T. ``ous_2r``      allowed is 0.042 to 0.056 T at baud 120 (one
-99 % of sectors              meets it in 65.8 % (1,316,      standard deviation), 2.7 to 3.6 times what
+99 % of sectors              meets it in 64.9 % (1,297,      standard deviation), 2.7 to 3.6 times what
                              ``make targets-2r-full          99 % of sectors need.
                              TGT2_BYPASS=0``).
 acquisition frequency error, 10.8 % of sectors (215),        The Cramer-Rao bound is 583 to 787 ppm, 15 to
 100 ppm at baud 120 in 99 %  median 517 ppm. ``ous_2r``      20 times what 99 % of sectors need. The
-of sectors                   meets it in 12.9 % (257).       estimate is close to the bound.
+of sectors                   meets it in 12.6 % (252).       estimate is close to the bound.
 tracking RMS timing error,   1 of 2,000 sectors; median      Decision errors, and the loop itself. At 22 dB
 0.03 T                       0.056 T without a slip.         input SNR the median is 0.028 T (``make
-                             ``ous_2r`` meets it in 143,     study-ppm``, earlier target). With the written
+                             ``ous_2r`` meets it in 140,     study-ppm``, earlier target). With the written
                              median 0.041 T without a slip.  bits as decisions it is still 0.042 T, met
                                                              in 30 sectors (``make study-slips
                                                              SLIP_SECTORS=2000``). A wider data gear is
@@ -41,7 +42,7 @@ tracking RMS timing error,   1 of 2,000 sectors; median      Decision errors, an
                                                              NCO).
 no cycle slips               1,925 of 2,000 sectors without  Decision errors. At the true instants the
                              a slip (246 slips in 75).       slicer errs on 1.4, 3.2 and 8.1 % of the
-                             ``ous_2r`` has 1,989.           bits at PW50/T 1.6, 2.0 and 2.6, where an
+                             ``ous_2r`` has 1,986.           bits at PW50/T 1.6, 2.0 and 2.6, where an
                                                              ideal MMSE-DFE would err on 0.7, 1.2 and
                                                              2.9 % and the matched-filter bound allows
                                                              0.4, 0.6 and 1.1 % (``make study-bounds``).
@@ -54,24 +55,23 @@ no cycle slips               1,925 of 2,000 sectors without  Decision errors. At
                                                              TGT_DESIGN=whole``).
 output SNR within 0.5 dB of  1,870 of 2,000 sectors; median  Slipping sectors, and about 0.2 dB of
 the model                    loss 0.17 dB without a slip.    interpolator error at OSR 1.25.
-                             ``ous_2r`` has 1,966.
+                             ``ous_2r`` has 1,960.
 sync index exact             1,968 of 2,000 sectors.         Slips and timing error ahead of the mark.
-                             ``ous_2r`` has 1,993.
+                             ``ous_2r`` has 1,990.
 sync fractional phase within 690 of 2,000 sectors, median    The timing error at the mark.
-1/32 T                       0.046 T. ``ous_2r`` has 894,
+1/32 T                       0.046 T. ``ous_2r`` has 892,
                              median 0.036 T.
 ============================ =============================== ==============================================
 
 ``ous_2r`` misses the same targets on the full set with acquisition in
 front, LMS off and its own loop gains and window (``make targets-2r-full
 TGT2_BYPASS=0``, 2,000 sectors, monic target), with the figures above. It
-slips in 11 sectors against 75 for ``ous_1r``, and the block's mean gain
-over reader 0 alone is 1.84 dB (model 1.61 dB). No sector failed
-acquisition. That run was made before the harness's window rule for two
-readers and its reading of the hand-off baud were corrected, and it found
-20 sectors handing off at baud 121; with the corrected rule, on the
-earlier target, every sector's new timing served its first baud between
-baud 101 and baud 120.
+slips in 14 sectors against 75 for ``ous_1r``, and the block's mean gain
+over reader 0 alone is 1.86 dB (model 1.61 dB). No sector failed
+acquisition, and with the harness's corrected window rule every sector's
+new timing served its first baud between baud 101 and baud 119. In 52
+sectors, all with the 96-baud window, the NCO at baud 120 is more than
+0.02 T from where the jump was aimed, which has not been traced.
 
 The soft detector misses its throughput and latency requirements under
 back-to-back input. Sectors of two windows or more stall the input at most
@@ -91,6 +91,20 @@ Checks not run
 ================================== ============================================
 check                              reason
 ================================== ============================================
+line and branch coverage           ``make coverage`` stops before any run,
+(``make coverage``)                because Verilator refuses the top-level
+                                   testbench. A task of ``ous_tests``
+                                   (``t_acq_latency`` in
+                                   dv/tb/ous_tests_acq.svh) declares a
+                                   variable of the nested class ``acq_plan``
+                                   before the class itself, which the
+                                   simulator accepts and Verilator does not,
+                                   so no coverage of the current RTL is
+                                   measured and the coverage figures of the
+                                   verification page are those of the earlier
+                                   testbench. A forward declaration of the
+                                   class ahead of the task would let the
+                                   build through.
 gate-level test of a routed        ``make gate`` runs the synthesized netlists
 netlist                            of both tops, with zero delays and no
                                    timing checks. The routed netlists are
@@ -121,16 +135,13 @@ Murphi models of the protocol      Not written. The block's main job is not a
 Weaknesses
 ----------
 
-- The layouts of ``make pnr`` carry 31,880 (``ous_1r``) and 52,219
-  (``ous_2r``) hold buffers, about a fifth of their standard cells, because
-  the 60 ps clock uncertainty counted for hold as well as setup. The hold
-  repair during clock tree synthesis stopped at the flow's buffer limit,
-  and the repair after global routing finished the job. Hold now has 20 ps
-  of its own for skew and extraction error, without the jitter share. The
-  20 ps is an allowance, since the margin that skew and extraction error
-  need at the fast corner has not been measured, and ``make pnr`` has not
-  been run with it, so the hold figures of the timing page are still those
-  of 60 ps.
+- Hold has a clock uncertainty of 20 ps for skew and extraction error,
+  without the jitter share that setup keeps. The 20 ps is an allowance,
+  because the margin that skew and extraction error need at the fast
+  corner has not been measured. With it the layouts of ``make pnr`` carry
+  7,845 (``ous_1r``) and 14,827 (``ous_2r``) hold buffers, against 31,880
+  and 52,219 when hold took the full 60 ps, and keep +8.5 and +8.6 ps of
+  hold slack at the fast corner.
 - No top-level test writes the zone table of a zone while a sector of
   that zone runs, so ``a_sector_bank`` of ``ous_ctl_stage_chk`` cannot fail
   there. With bus writes planted to go to the live bank, every run of
@@ -193,9 +204,9 @@ Weaknesses
   their target, because their synthetic preambles have no channel response
   to compute it from. Readback zones take it from the equalized preamble,
   as the datapath specification gives it.
-- The acquisition unit adds about 35,000 cells (``make synth``), so
-  ``ous_1r`` is near 100,000 cells against the rough 50,000 of the
-  architecture. The lane positions, the lag history and the beat line are
+- The acquisition unit adds about 35,000 cells, and ``ous_1r`` has
+  120,301 cells after synthesis (``make synth``) against the rough 50,000
+  of the architecture. The lane positions, the lag history and the beat line are
   the largest register groups.
 - The acquisition unit reads its zone fields in cycles s+6 to s+22 of a
   sector and relies on the capture lock of ``ous_ctl`` to keep them
@@ -214,12 +225,6 @@ Weaknesses
   told from a regular step, and such a hand-off is counted one baud late.
   The Python copy knows the instant, but the report does not compare the
   two.
-- The NCO now takes its instant carries, candidate sums and signs from
-  the shared prefix adder instead of its own carry and sign trees and
-  carry-select adds, and the pending closes of the packer keep their zones
-  in a queue of 255 entries. Neither has been through synthesis or layout
-  yet, so the slack of the one-cycle NCO recurrence and the size of the
-  queue are not known (``make synth``, ``make pnr``).
 - The ous_2r target harness writes the channel's reader offsets into the
   zone exactly and designs the joint taps from the known reader amplitudes.
   Nothing in the block estimates them, so the figures assume software
