@@ -91,20 +91,6 @@ Checks not run
 ================================== ============================================
 check                              reason
 ================================== ============================================
-line and branch coverage           ``make coverage`` stops before any run,
-(``make coverage``)                because Verilator refuses the top-level
-                                   testbench. A task of ``ous_tests``
-                                   (``t_acq_latency`` in
-                                   dv/tb/ous_tests_acq.svh) declares a
-                                   variable of the nested class ``acq_plan``
-                                   before the class itself, which the
-                                   simulator accepts and Verilator does not,
-                                   so no coverage of the current RTL is
-                                   measured and the coverage figures of the
-                                   verification page are those of the earlier
-                                   testbench. A forward declaration of the
-                                   class ahead of the task would let the
-                                   build through.
 gate-level test of a routed        ``make gate`` runs the synthesized netlists
 netlist                            of both tops, with zero delays and no
                                    timing checks. The routed netlists are

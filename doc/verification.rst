@@ -849,13 +849,13 @@ by side gained nothing there. Most runs take one to three seconds,
 ========================= =================== ===================
 top                       line points         branch points
 ========================= =================== ===================
-``ous_1r``                537 of 542, 99.1%   608 of 622, 97.7%
-``ous_2r``                574 of 580, 99.0%   647 of 660, 98.0%
-both, by source position  540 of 545, 99.1%   618 of 626, 98.7%
+``ous_1r``                540 of 545, 99.1%   632 of 648, 97.5%
+``ous_2r``                576 of 582, 99.0%   670 of 686, 97.7%
+both, by source position  532 of 537, 99.1%   633 of 640, 98.9%
 ========================= =================== ===================
 
 Every cover point of the plan below was hit on each top that requires it
-in the same run (``make coverage``, 50 runs of ``ous_1r`` and 39 of
+in the same run (``make coverage``, 51 runs of ``ous_1r`` and 46 of
 ``ous_2r``, all passing).
 
 Cover points

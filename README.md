@@ -11,16 +11,14 @@ sync-mark stamp gives the baud index and the NCO phase of the mark in
 1/64-sample steps. It ships as `ous_1r` for one reader and `ous_2r` for two
 readers that share one NCO and are combined by a joint equalizer.
 
-Release 1.0. The front end has changed since then: the stream carries the
-sector's zone as TDEST, the NCO is built on the shared prefix adder, one
-Booth encoder serves the joint products, ACQ_STEP `m` is registered,
-acquisition clamps its rate after the product, and hold has its own 20 ps
-clock uncertainty. The target harness now designs a monic target without a
-DC null and shortens the window of two readers where the deadline needs
-it. On the changed design synthesis, layout, equivalence, the gate-level
-runs, both full target sets and the mutants have passed again, but `make
-coverage` has not, because its testbench build stops
-(`doc/known_issues.rst`), so the release stays at 1.0.
+Release 1.1. Since 1.0 the stream carries the sector's zone as TDEST, the
+NCO is built on the shared prefix adder, one Booth encoder serves the joint
+products, ACQ_STEP `m` is registered, acquisition clamps its rate after the
+product, and hold has its own 20 ps clock uncertainty. The target harness
+designs a monic target without a DC null for the slicer, and shortens the
+window of two readers where the deadline needs it. Synthesis, layout,
+equivalence, the gate-level runs, both full target sets, coverage and the
+mutants have passed again on this design.
 
 ```
                                +-> ous_acq (preamble phase and frequency) --+
@@ -136,11 +134,11 @@ faults against the proofs and their checkers), `make targets-full` and
 | sync fractional phase within 1/32 T | 690 of 2,000 (`ous_1r`), 892 (`ous_2r`), missed | as above |
 | `ous_2r` gain of two readers over reader 0 alone | 1.86 dB mean (model 1.61 dB) | `make targets-2r-full TGT2_BYPASS=0` |
 | frequency limit at 2,000 ppm of the step, first 500 sectors, earlier target | slips 427 without it, 413 with it | `make targets-full TGT_FULL_SECTORS=500 TGT_FLIM=2000` |
-| RTL line and branch coverage points | not measured on the current testbench, whose build under Verilator stops (`doc/known_issues.rst`); the earlier testbench reached 99.1% and 97.7% (`ous_1r`), 99.0% and 98.0% (`ous_2r`), every cover point of the test plan hit | `make coverage` |
+| RTL line and branch coverage points | 99.1% and 97.5% (`ous_1r`), 99.0% and 97.7% (`ous_2r`), every cover point of the test plan hit | `make coverage` |
 | proofs | 9 of 9 pass: the packer's 5 tasks, the coast invariant, the zone banks, the staging and the output FIFO | `make formal` |
 | planted faults of the proofs | 10 of 10: each proof fails on its fault, and so does one of its bound checker's assertions in simulation (for bus writes to the live bank only in `make twin-ctl`, not in the top-level tests) | `make formal-twins` |
 | mutants | 30 rows: 23 killed, 5 proved equivalent, 2 waived as equivalent at the ports | `make mutants` |
-| CI | 619 checks passed in 7.5 minutes on 8 cores, from a clean clone | `make ci` |
+| CI | 844 checks passed in 21 minutes on 8 cores that other work shared, from a clean clone | `make ci` |
 
 All target figures are at the requirements' 16 dB input SNR, with
 acquisition in front and LMS off. The loop gains and the acquisition
