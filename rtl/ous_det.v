@@ -44,7 +44,6 @@ module ous_det (
   localparam integer SPAN_W = OUS_DET_SPAN_W;
   localparam integer ROWS_W = OUS_DET_ROW_AW + 1;
   localparam integer SET_BUS_W = OUS_DET_SETS * OUS_DET_PROF_BITS;
-  localparam integer ORD_W = 36;
   localparam integer APB_DW = 32;
   localparam integer APB_SW = APB_DW / 8;
   localparam integer APB_PROT_W = 3;
@@ -114,7 +113,7 @@ module ous_det (
 
   // Order FIFO
   wire                         ord_valid;
-  wire [            ORD_W-1:0] ord_data;
+  wire [    OUS_DET_ORD_W-1:0] ord_data;
   wire                         out_ord_pop;
 
   // Output buffers

@@ -60,19 +60,6 @@ module ous_det_in (
   localparam integer BEATS_W = OUS_DET_COUNT_W - OUS_DET_LANE_W;
 
   // Order entry
-  localparam integer ORD_WIN = 0;
-  localparam integer ORD_ENG_LSB = 1;
-  localparam integer ORD_END = ORD_ENG_LSB + ENG_W;
-  localparam integer ORD_TAIL_LSB = ORD_END + 1;
-  localparam integer ORD_IN_BAD = ORD_TAIL_LSB + CNT_W;
-  localparam integer ORD_FRAME = ORD_IN_BAD + 1;
-  localparam integer ORD_ZERO = ORD_FRAME + 1;
-  localparam integer ORD_FIRST = ORD_ZERO + 1;
-  localparam integer ORD_PROF_LSB = ORD_FIRST + 1;
-  localparam integer ORD_SET = ORD_PROF_LSB + DEST_W;
-  localparam integer ORD_COUNT_LSB = ORD_SET + 1;
-  localparam integer ORD_SET_USE = ORD_COUNT_LSB + OUS_DET_COUNT_W;
-  localparam integer ORD_W = ORD_SET_USE + 2;
 
   // Skid entry
   localparam integer SKID_DEST_LSB = 0;
@@ -137,7 +124,7 @@ module ous_det_in (
   output wire in_sec_take;
   output reg in_frame_err;
   output wire ord_valid;
-  output wire [ORD_W-1:0] ord_data;
+  output wire [OUS_DET_ORD_W-1:0] ord_data;
   input wire out_ord_pop;
 
   // Skid buffer
@@ -216,7 +203,7 @@ module ous_det_in (
   wire    [         DEST_W-1:0] sel_prof;
 
   wire                          ord_push;
-  wire    [          ORD_W-1:0] ord_entry;
+  wire    [  OUS_DET_ORD_W-1:0] ord_entry;
   wire    [ OUS_DET_ORDER_AW:0] ord_count;
   wire    [OUS_DET_COUNT_W-1:0] sec_bauds;
 
@@ -479,22 +466,22 @@ module ous_det_in (
       {{(OUS_DET_COUNT_W - CNT_W) {1'b0}}, head_cnt};
   assign ord_push = issue && need_slot;
 
-  assign ord_entry[ORD_WIN] = win_start;
-  assign ord_entry[ORD_ENG_LSB+:ENG_W] = own_eng;
-  assign ord_entry[ORD_END] = head_last;
-  assign ord_entry[ORD_TAIL_LSB+:CNT_W] = head_cnt;
-  assign ord_entry[ORD_IN_BAD] = head_bad && head_last;
-  assign ord_entry[ORD_FRAME] = sec_frame_q || head_frame;
-  assign ord_entry[ORD_ZERO] = sel_zero;
-  assign ord_entry[ORD_FIRST] = sec_first_q;
-  assign ord_entry[ORD_PROF_LSB+:DEST_W] = sel_prof;
-  assign ord_entry[ORD_SET] = sel_set;
-  assign ord_entry[ORD_COUNT_LSB+:OUS_DET_COUNT_W] = sec_bauds;
-  assign ord_entry[ORD_SET_USE] = !sel_zero;
-  assign ord_entry[ORD_W-1] = 1'b0;
+  assign ord_entry[OUS_DET_ORD_WIN] = win_start;
+  assign ord_entry[OUS_DET_ORD_ENG_LSB+:ENG_W] = own_eng;
+  assign ord_entry[OUS_DET_ORD_END] = head_last;
+  assign ord_entry[OUS_DET_ORD_TAIL_LSB+:CNT_W] = head_cnt;
+  assign ord_entry[OUS_DET_ORD_IN_BAD] = head_bad && head_last;
+  assign ord_entry[OUS_DET_ORD_FRAME] = sec_frame_q || head_frame;
+  assign ord_entry[OUS_DET_ORD_ZERO] = sel_zero;
+  assign ord_entry[OUS_DET_ORD_FIRST] = sec_first_q;
+  assign ord_entry[OUS_DET_ORD_PROF_LSB+:DEST_W] = sel_prof;
+  assign ord_entry[OUS_DET_ORD_SET] = sel_set;
+  assign ord_entry[OUS_DET_ORD_COUNT_LSB+:OUS_DET_COUNT_W] = sec_bauds;
+  assign ord_entry[OUS_DET_ORD_SET_USE] = !sel_zero;
+  assign ord_entry[OUS_DET_ORD_W-1] = 1'b0;
 
   ous_det_fifo #(
-      .WIDTH (ORD_W),
+      .WIDTH (OUS_DET_ORD_W),
       .ADDR_W(OUS_DET_ORDER_AW)
   ) u_order (
       .clk          (clk),

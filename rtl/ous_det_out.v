@@ -55,19 +55,6 @@ module ous_det_out (
   localparam integer INFO_W = 32;
 
   // Order entry
-  localparam integer ORD_WIN = 0;
-  localparam integer ORD_ENG_LSB = 1;
-  localparam integer ORD_END = ORD_ENG_LSB + ENG_W;
-  localparam integer ORD_TAIL_LSB = ORD_END + 1;
-  localparam integer ORD_IN_BAD = ORD_TAIL_LSB + CNT_W;
-  localparam integer ORD_FRAME = ORD_IN_BAD + 1;
-  localparam integer ORD_ZERO = ORD_FRAME + 1;
-  localparam integer ORD_FIRST = ORD_ZERO + 1;
-  localparam integer ORD_PROF_LSB = ORD_FIRST + 1;
-  localparam integer ORD_SET = ORD_PROF_LSB + DEST_W;
-  localparam integer ORD_COUNT_LSB = ORD_SET + 1;
-  localparam integer ORD_SET_USE = ORD_COUNT_LSB + OUS_DET_COUNT_W;
-  localparam integer ORD_W = ORD_SET_USE + 2;
 
   // Output FIFO word
   localparam integer OUT_DATA_LSB = 0;
@@ -86,7 +73,7 @@ module ous_det_out (
   input wire clk;
   input wire rst_n;
   input wire ord_valid;
-  input wire [ORD_W-1:0] ord_data;
+  input wire [OUS_DET_ORD_W-1:0] ord_data;
   output wire out_ord_pop;
   input wire [ENGINES-1:0] eng_ob_valid;
   input wire [ENGINES*ROWS_W-1:0] eng_ob_rows;
@@ -110,8 +97,8 @@ module ous_det_out (
   output reg out_sec_set;
 
   // Entry queue
-  reg     [         ORD_W-1:0] queue_head_q;
-  reg     [         ORD_W-1:0] queue_next_q;
+  reg     [ OUS_DET_ORD_W-1:0] queue_head_q;
+  reg     [ OUS_DET_ORD_W-1:0] queue_next_q;
   reg     [               1:0] queue_count_q;
 
   // Window being drained
@@ -195,12 +182,12 @@ module ous_det_out (
 
   // Current entry and the engine it reads
   assign head_valid = (queue_count_q != 2'd0);
-  assign head_win = queue_head_q[ORD_WIN];
-  assign head_end = queue_head_q[ORD_END];
-  assign head_eng = queue_head_q[ORD_ENG_LSB+:ENG_W];
-  assign head_tail = queue_head_q[ORD_TAIL_LSB+:CNT_W];
-  assign head_bad = queue_head_q[ORD_IN_BAD] || queue_head_q[ORD_FRAME] ||
-      queue_head_q[ORD_ZERO] || queue_head_q[ORD_FIRST];
+  assign head_win = queue_head_q[OUS_DET_ORD_WIN];
+  assign head_end = queue_head_q[OUS_DET_ORD_END];
+  assign head_eng = queue_head_q[OUS_DET_ORD_ENG_LSB+:ENG_W];
+  assign head_tail = queue_head_q[OUS_DET_ORD_TAIL_LSB+:CNT_W];
+  assign head_bad = queue_head_q[OUS_DET_ORD_IN_BAD] || queue_head_q[OUS_DET_ORD_FRAME] ||
+      queue_head_q[OUS_DET_ORD_ZERO] || queue_head_q[OUS_DET_ORD_FIRST];
 
   assign sel_eng = head_win ? head_eng : drain_last_eng_q;
   always @(*) begin
@@ -253,13 +240,13 @@ module ous_det_out (
   assign tail_keep = ~({LANES{1'b1}} << head_tail);
 
   assign sec_info[OUS_DET_SI_COUNT_LSB+:OUS_DET_COUNT_W] =
-      queue_head_q[ORD_COUNT_LSB+:OUS_DET_COUNT_W];
+      queue_head_q[OUS_DET_ORD_COUNT_LSB+:OUS_DET_COUNT_W];
   assign sec_info[OUS_DET_SI_BAD] = head_bad;
-  assign sec_info[OUS_DET_SI_PROF_ERR] = queue_head_q[ORD_ZERO];
-  assign sec_info[OUS_DET_SI_FRAME_ERR] = queue_head_q[ORD_FRAME];
-  assign sec_info[OUS_DET_SI_FIRST] = queue_head_q[ORD_FIRST];
-  assign sec_info[OUS_DET_SI_PROF_LSB+:DEST_W] = queue_head_q[ORD_PROF_LSB+:DEST_W];
-  assign sec_info[OUS_DET_SI_IN_BAD] = queue_head_q[ORD_IN_BAD];
+  assign sec_info[OUS_DET_SI_PROF_ERR] = queue_head_q[OUS_DET_ORD_ZERO];
+  assign sec_info[OUS_DET_SI_FRAME_ERR] = queue_head_q[OUS_DET_ORD_FRAME];
+  assign sec_info[OUS_DET_SI_FIRST] = queue_head_q[OUS_DET_ORD_FIRST];
+  assign sec_info[OUS_DET_SI_PROF_LSB+:DEST_W] = queue_head_q[OUS_DET_ORD_PROF_LSB+:DEST_W];
+  assign sec_info[OUS_DET_SI_IN_BAD] = queue_head_q[OUS_DET_ORD_IN_BAD];
   assign sec_info[INFO_W-1:OUS_DET_SI_IN_BAD+1] = {(INFO_W - 1 - OUS_DET_SI_IN_BAD) {1'b0}};
 
   // Entry queue
@@ -337,8 +324,8 @@ module ous_det_out (
       if (end_step) begin
         sec_info_a    <= sec_info;
         sec_sat_a     <= sat_total;
-        sec_set_use_a <= queue_head_q[ORD_SET_USE];
-        sec_set_a     <= queue_head_q[ORD_SET];
+        sec_set_use_a <= queue_head_q[OUS_DET_ORD_SET_USE];
+        sec_set_a     <= queue_head_q[OUS_DET_ORD_SET];
       end
     end
   end

@@ -42,8 +42,6 @@ module ous_det_in_chk (
   localparam integer LEN_W = OUS_DET_LEN_W;
   localparam integer SPAN_W = OUS_DET_SPAN_W;
   localparam integer CNT_W = OUS_DET_KEEP_CNT_W;
-  localparam integer ORD_W = 36;
-  localparam integer ORD_END = 1 + OUS_DET_ENG_W;
   localparam integer PHASE_W = OUS_DET_ROW_AW;
   localparam integer TALLY_W = 32;
   localparam [OUS_DET_ORDER_AW:0] ORD_FULL = OUS_DET_ORDER_DEPTH[OUS_DET_ORDER_AW:0];
@@ -78,7 +76,7 @@ module ous_det_in_chk (
   input logic need_slot;
   input logic [ENGINES-1:0] eng_alloc;
   input logic ord_push;
-  input logic [ORD_W-1:0] ord_entry;
+  input logic [OUS_DET_ORD_W-1:0] ord_entry;
   input logic [OUS_DET_ORDER_AW:0] ord_count;
 
   wire  accept = s_axis_tvalid && s_axis_tready;
@@ -113,7 +111,7 @@ module ous_det_in_chk (
       end
       if (ord_push) begin
         pushed_entries <= pushed_entries + 1'b1;
-        pushed_ends    <= pushed_ends + TALLY_W'(ord_entry[ORD_END]);
+        pushed_ends    <= pushed_ends + TALLY_W'(ord_entry[OUS_DET_ORD_END]);
       end
     end
   end

@@ -62,6 +62,21 @@ localparam integer OUS_DET_OUT_AW = 3;
 localparam integer OUS_DET_SET_CNT_W = 8;
 localparam integer OUS_DET_COUNT_W = 16;
 
+// Order FIFO entry: a window, a sector end, or both
+localparam integer OUS_DET_ORD_WIN = 0;
+localparam integer OUS_DET_ORD_ENG_LSB = 1;
+localparam integer OUS_DET_ORD_END = OUS_DET_ORD_ENG_LSB + OUS_DET_ENG_W;
+localparam integer OUS_DET_ORD_TAIL_LSB = OUS_DET_ORD_END + 1;
+localparam integer OUS_DET_ORD_IN_BAD = OUS_DET_ORD_TAIL_LSB + OUS_DET_KEEP_CNT_W;
+localparam integer OUS_DET_ORD_FRAME = OUS_DET_ORD_IN_BAD + 1;
+localparam integer OUS_DET_ORD_ZERO = OUS_DET_ORD_FRAME + 1;
+localparam integer OUS_DET_ORD_FIRST = OUS_DET_ORD_ZERO + 1;
+localparam integer OUS_DET_ORD_PROF_LSB = OUS_DET_ORD_FIRST + 1;
+localparam integer OUS_DET_ORD_SET = OUS_DET_ORD_PROF_LSB + OUS_DET_TDEST_W;
+localparam integer OUS_DET_ORD_COUNT_LSB = OUS_DET_ORD_SET + 1;
+localparam integer OUS_DET_ORD_SET_USE = OUS_DET_ORD_COUNT_LSB + OUS_DET_COUNT_W;
+localparam integer OUS_DET_ORD_W = OUS_DET_ORD_SET_USE + 2;
+
 // Profile entry as the active sets hold it
 localparam integer OUS_DET_PROFILES = 16;
 localparam integer OUS_DET_PROF_W = 4;
