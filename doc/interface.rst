@@ -2,8 +2,9 @@ Interface specification
 =======================
 
 Ouessant-RC has one clock, ``clk`` at 333.33 MHz, for the ADC input, the
-register bus and the stream alike, and one active-low asynchronous reset.
-Every input is sampled on the rising edge of ``clk``. This page gives what
+register bus and the stream alike, and one active-low reset, which may
+come from logic that is not on ``clk``. Every input is sampled on the rising
+edge of ``clk``. This page gives what
 is seen at the ports and in the registers. The bit-exact datapath and its
 latencies are in the datapath specification (datapath.rst).
 
@@ -17,7 +18,7 @@ the ADC input, as the second table shows.
 port             dir   width  description
 ================ ===== ====== ===============================================
 clk              in    1      clock, 333.33 MHz
-rst_n            in    1      asynchronous reset, active low
+rst_n            in    1      reset, active low, synchronized inside
 adc_data         in    48     ADC beat, lane i in bits [6i+5:6i], 6-bit
                               two's complement, lane 0 oldest
 rd_gate          in    1      read gate
@@ -114,14 +115,26 @@ with an overflow that sets OVERFLOW.
 Reset
 -----
 
-``rst_n`` is asserted asynchronously and released through a two-stage
-synchronizer, so the logic leaves reset on the second rising edge after
-``rst_n`` rises. While ``rst_n`` is low and until that edge:
+A two-stage synchronizer samples ``rst_n`` on every rising edge of ``clk``,
+on its fall as on its rise. The logic enters reset at the second rising edge
+after ``rst_n`` falls and leaves it at the second rising edge after ``rst_n``
+rises. In cycles, when edge k is the first to sample ``rst_n`` low, the
+logic is in reset from edge k + 1, and when edge j is the first to sample it
+high again, the logic leaves reset at edge j + 1. A pulse that no rising
+edge samples has no effect. A source that is not on ``clk`` must therefore
+hold ``rst_n`` low for at least two cycles, so that one edge samples it with
+its setup and hold met.
+
+Every port output changes only at a rising edge of ``clk``, in reset as at
+any other time, so a neighbour that is not reset with the block sees reset
+as it sees any register change. The edge at which the logic enters reset
+still completes a transfer that is offered and accepted before it (a beat
+with TVALID and TREADY high, or an APB access with PREADY high). From that
+edge, and until the edge at which the logic leaves reset:
 
 - ``apb_pready`` is low, so no APB transfer completes. PREADY is driven from
-  a register, so it also stays low in the first cycle after that edge. An
-  access started in the first cycle after ``rst_n`` rises waits and then
-  completes normally;
+  a register, so it also stays low in the first cycle after the logic leaves
+  reset. An access started in that cycle waits and then completes normally;
 - ``axis_tvalid`` is low, and ``axis_tlast``, ``axis_tdest`` and ``irq`` are low;
 - the read gate is ignored.
 

@@ -5,8 +5,8 @@ The soft detector ``ous_det`` takes the equalized baud samples of a sector
 on an AXI4-Stream slave port, in the front end's stream format, and
 delivers one log-likelihood ratio (LLR) and one hard decision for every
 baud on an AXI4-Stream master port, framed like its input. It has one
-clock, ``clk`` at 333.33 MHz (the front end's), one active-low asynchronous
-reset, an APB4 register file with 16 profile entries, and an interrupt.
+clock, ``clk`` at 333.33 MHz (the front end's), one active-low reset that
+may come from logic not on ``clk``, an APB4 register file with 16 profile entries, and an interrupt.
 This page specifies what is seen at the ports and in the registers. The
 bit-exact datapath, the window rules and the latencies are in the
 detector's datapath specification (datapath.rst in this folder).
@@ -18,7 +18,7 @@ Ports
 port             dir   width  description
 ================ ===== ====== ===============================================
 clk              in    1      clock, 333.33 MHz
-rst_n            in    1      asynchronous reset, active low
+rst_n            in    1      reset, active low, synchronized inside
 s_axis_tvalid    in    1      input stream valid
 s_axis_tready    out   1      input stream ready
 s_axis_tdata     in    64     lane i sample in bits [8i+7:8i]
@@ -121,16 +121,31 @@ and nothing is lost, duplicated or reordered.
 Reset
 -----
 
-``rst_n`` is asserted asynchronously and released through a two-stage
-synchronizer, so the logic leaves reset on the second rising edge after
-``rst_n`` rises. While the logic is in reset, and in the first cycle after
-it leaves reset:
+A two-stage synchronizer samples ``rst_n`` on every rising edge of ``clk``,
+on its fall as on its rise. The logic enters reset at the second rising edge
+after ``rst_n`` falls and leaves it at the second rising edge after ``rst_n``
+rises. In cycles, when edge k is the first to sample ``rst_n`` low, the
+logic is in reset from edge k + 1, and when edge j is the first to sample it
+high again, the logic leaves reset at edge j + 1. A pulse that no rising
+edge samples has no effect. A source that is not on ``clk`` must therefore
+hold ``rst_n`` low for at least two cycles, so that one edge samples it with
+its setup and hold met.
+
+Every port output changes only at a rising edge of ``clk``, in reset as at
+any other time. The front end, the stream consumer and the APB master need
+not be reset with the detector, and each sees its reset as it sees any
+register change: a beat or an access is either taken at an edge or refused
+there. The edge at which the logic enters reset still completes a transfer
+that is offered and accepted before it (a beat with TVALID and TREADY high
+on either stream, or an APB access with PREADY high), and that transfer is
+lost with the rest of the detector's state. From that edge until the end
+of the first cycle after the logic leaves reset:
 
 - ``s_axis_tready`` is low, so no input beat is accepted;
 - ``m_axis_tvalid``, ``m_axis_tlast`` and ``irq`` are low;
 - ``apb_pready`` is low, so no APB transfer completes. An access started in
-  the first cycle after the synchronized reset ends waits and then
-  completes normally.
+  the first cycle after the logic leaves reset waits and then completes
+  normally.
 
 Reset drops every sector in flight, at the input and the output alike,
 without a TLAST beat, clears every register below to its reset value, and
