@@ -566,7 +566,8 @@ symbol       field                         use
 ``REF``      ACQ_REF [15:0]                reference phase, 2^-16 of a
                                            quarter turn
 ``w[r][m]``  JEQ_TAP                       joint taps (two readers only)
-``o_r``      OFFSET                        reader offsets (two readers only)
+``o``        OFFSET                        reader offset, clamped (two
+                                           readers only, reader offsets)
 ============ ============================= ==================================
 
 The number of blocks in a window without gaps is ``N_b = W >> lb`` and the
@@ -651,8 +652,9 @@ Two readers
 ~~~~~~~~~~~
 
 With ``READERS = 2`` each reader is demodulated on its own. Reader ``r``
-uses the angle of ``u(x) - U_r`` with ``U_r = (o_r * R) >>> 6`` (the
-offset in units of 2^-24 baud, floor), so that its phasor refers to the
+uses the angle of ``u(x) - U_r`` with ``U_r = (o * R) >>> 6``, where ``o``
+is the clamped offset of reader ``r`` (reader offsets, below), in units of
+2^-24 baud, floor, so that its phasor refers to the
 instants at which that reader is interpolated. Block membership comes from
 ``u(x)`` alone, so both readers' blocks hold the same samples, and validity
 from the hold flag of the beat, which is the OR of the readers' flags. The

@@ -341,9 +341,9 @@ CR-1  A reset of the front end alone in    medium   The interface specification 
 CR-2  The target guidance said the soft    medium   The guidance says the detector        doc review
       detector uses the TARGET word and             trains its own means, and the g0
       made a margin rule on g0 a must.              rule is a slicer-margin should.
-CR-3  ACQ_STEP [30:29] reads 0 without a   low      Not mended; listed in the known       open
-      hand-off, but no timing row says              issues.
-      when it is cleared.
+CR-3  ACQ_STEP [30:29] reads 0 without a   low      The register timing table gives 0     doc review
+      hand-off, but no timing row says              from t + 27 and the hand-off's m
+      when it is cleared.                           from t + 29.
 CR-4  Two readers, OSR 1.535, 96-baud      low      The rule says a deferred hand-off     doc review
       window, hold on beats s+19 to s+21:           can serve baud D + 1, and DL = D - 1
       the hand-off on s+22 with b0 = 120            keeps the bound under hold.

@@ -162,7 +162,8 @@ The slave answers with PSLVERR, and with no effect and read data 0, for an
 unmapped or unaligned address, a write to a read-only register, and a
 write to the zone table with PSTRB other than 0xF. Register writes honour
 PSTRB byte by byte, so a commit needs PSTRB bit 0, and a write with PSTRB 0
-has no effect and no error. PSTRB is ignored on reads. PPROT is ignored.
+has no effect and no error. A write to a read-only register answers
+PSLVERR whatever its PSTRB. PSTRB is ignored on reads. PPROT is ignored.
 A read returns the register's value in the cycle PREADY is high.
 
 The zone table RAM is not cleared by reset, so a word that was never
@@ -236,7 +237,8 @@ data is registered, so the stale bit compares the staged zone with the
 
 SECTOR_INFO is written when a sector's close is decided at the packer:
 [15:0] its baud count, [16] bad, [17] sync found, [18] sync miss, [19]
-acquisition fail, [20] zone error, [21] overflow or drop. SYNC_INDEX and
+acquisition fail, [20] zone error, [21] a beat of the sector was dropped,
+or its close was deferred or lost. SYNC_INDEX and
 SYNC_TIME are written when a mark is accepted and keep their value until
 the next mark.
 
@@ -255,7 +257,8 @@ bit name     meaning
 0   TAKE     write 1 to request a snapshot, 0 to cancel a pending one;
              reads 1 while a request is pending (PENDING)
 1   AT_END   written with TAKE: take the snapshot at the next end beat
-             instead of at once; reads the AT_END of the pending request
+             instead of at once; reads the AT_END of the pending request,
+             and 0 when none is pending
 2   DONE     read only: set by every snapshot, cleared by a write with TAKE
              set unless a snapshot is taken in the same cycle
 === ======== ===============================================================
@@ -332,7 +335,9 @@ NCO_STEP            zone step loaded by the start beat, or ``r + 29`` or
 STATUS.HOLD         hold on active ADC beat ``b``          ``b + 4``
 ACQ_STEP, ACQ_PHASE acquisition decided on beat ``t``      ``t + 27``
 ACQ_MAG             (below)
-ACQ_STEP [30:29]    hand-off on beat ``t``                 ``t + 29``
+ACQ_STEP [30:29]    acquisition decided on beat ``t``,     0 from ``t + 27``,
+                    hand-off on beat ``t``                 ``m`` from
+                                                           ``t + 29``
 STATUS.COPY_DONE    copy ends                              ``s + 34``
 SEQ_STATUS [3:0],   copy ends                              ``s + 34``
 [4], [5]
@@ -394,10 +399,11 @@ ACQ_STEP  [23:0]  estimated step ``S_a``, 2.22, when the estimate was valid
           [30:29] ``m`` of the hand-off, two's complement (+1: a preamble
                   baud got no sample, -1: one got two). After the
                   hand-off, the baud with index ``i`` is sample ``i - m``
-                  of the sector's stream, counted from 0. It reaches the
-                  register file from a register in the NCO, two cycles
-                  after the other fields (register timing), and is 0
-                  without a hand-off
+                  of the sector's stream, counted from 0. It reads 0 from
+                  ``t + 27`` with the other fields and holds the
+                  hand-off's ``m`` from ``t + 29``, because it comes from a
+                  register in the NCO (register timing). Without a
+                  hand-off it stays 0
 ACQ_PHASE [31:0]  jump ``J`` in 2^-22 sample, signed, when the estimate was
                   valid and the beat was ``s + 8`` or later (the value
                   applied on a hand-off, before the NCO reduces it modulo
@@ -463,7 +469,9 @@ live bank of the selected zone into a staging register set, and every unit
 captures the staging fields it uses when its own sector-start beat reaches
 it, so a sector in flight keeps the fields it started with. The global
 registers SYNC_PATTERN, SYNC_CTRL, SYNC_WINDOW, TA_CTRL and DROPOUT_CTRL
-are captured the same way.
+are captured the same way. The capture lock does not hold them, so a write
+that completes within 40 cycles after a rise may take effect in that sector
+or only from the next.
 
 The staging is stale after reset, in every cycle in which ``zone_sel``
 differs from the staged zone (the comparison uses the ``zone_sel`` of that

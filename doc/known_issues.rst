@@ -75,8 +75,10 @@ sectors, all with the 96-baud window, the NCO at baud 120 is more than
 
 The soft detector misses its throughput and latency requirements under
 back-to-back input. Sectors of two windows or more stall the input at most
-lengths below 4,096 bauds, and 40 sectors of random length reach a latency
-of 217 cycles against the 200 required. Making the output path take an
+lengths below 4,096 bauds, and no latency bound is given for back-to-back
+sectors. The largest latency measured, in 40 seeds of 40 back-to-back
+sectors of random length, is 225 cycles against the 200 required (``make
+test-det-known``, run ``latency`` seed 36). Making the output path take an
 order entry every cycle did not change these figures, and preferring idle
 engines at dispatch helped some lengths and hurt others, so it was not
 kept. The runs ``throughput``,
@@ -215,11 +217,10 @@ Weaknesses
   zone exactly and designs the joint taps from the known reader amplitudes.
   Nothing in the block estimates them, so the figures assume software
   that knows both.
-- The interface specification does not say when ACQ_STEP [30:29] returns
-  to 0 after a sector without a hand-off, and its register timing table
-  gives the offsets of ``ous_1r`` only, while ``ous_2r`` passes the joint
-  equalizer's 3 cycles more on the way to the packer. Both were found by
-  the review of the changed texts (CR-3, CR-8) and are not yet written.
+- The register timing table of the interface specification gives the
+  offsets of ``ous_1r`` only, while ``ous_2r`` passes the joint
+  equalizer's 3 cycles more on the way to the packer (CR-8). This is not
+  yet written.
 - The top-level testbench still designs its zones with the earlier DC-null
   target (``dv/tb/ous_eq_design.svh``), while the target harness and the
   datapath specification's guidance take the monic target. Its tests check

@@ -407,12 +407,20 @@ empty sector alone                               6
 128 bauds alone                                  143
 129 bauds alone                                  144
 160 to 4,384 bauds alone                         162
-40 back-to-back sectors of 1 to 4,384 bauds      162 to 217
+40 back-to-back sectors of 1 to 4,384 bauds      no bound
 ================================================ =======
 
 A sector of 160 bauds or more measures 162 cycles alone whether its last
 window is full (256, 384 or 4,096 bauds) or has 32 bauds or fewer, because
 the window before the last one then ends at the sector's end too.
+
+Under back-to-back input a sector also waits for the engines that earlier
+sectors still hold, so its latency depends on the lengths before it, and
+the design guarantees no worst case there. The ``latency`` run draws 40
+back-to-back sectors of 1 to 4,384 bauds on one profile with the output
+always ready. Over its seeds 15 to 54 (``make test-det-known
+DET_KNOWN_RUNS="latency:15 ... latency:54"``) the largest latency measured
+is 225 cycles, at seed 36.
 
 No length below 4,096 bauds is free of stalls in every case, so the
 specification states no no-stall bound, and the requirement of one beat a
@@ -458,7 +466,8 @@ passes removes the stalls from 224 to 256 bauds and at 640 and 1,024 bauds,
 but adds stalls at 129 to 176 and at 448 bauds, so the design keeps the
 dealing in turn. The stalls of sectors whose last window has one baud (257
 and 385 bauds) have not been traced. Under the random lengths of the
-``latency`` run the worst latency is 217 cycles, above the requirement.
+``latency`` run the largest latency measured is 225 cycles, above the
+requirement.
 
 The output unit takes one order entry a cycle, so the output path itself
 adds no bubble at window and sector ends. This does not change any figure

@@ -174,7 +174,8 @@ The slave answers with PSLVERR, with no effect and read data 0, for an
 unmapped or unaligned address, a write to a read-only register, and a
 write to the profile table with PSTRB other than 0xF. Register writes
 honour PSTRB byte by byte, so a commit needs PSTRB bit 0, and a write with
-PSTRB 0 has no effect and no error. PSTRB is ignored on reads, and PPROT is
+PSTRB 0 has no effect and no error. A write to a read-only register
+answers PSLVERR whatever its PSTRB. PSTRB is ignored on reads, and PPROT is
 ignored. A read returns the register's value in the cycle PREADY is high.
 
 Register map
