@@ -78,7 +78,7 @@ sector is closed at once by an empty TLAST beat with the bad flag, and the
 rest of that gate pulse is ignored.
 
 Every rise of the read gate yields exactly one TLAST beat on the stream, in
-order, unless CLOSE_LOST is set.
+order, unless CLOSE_LOST is set or a reset drops the sector.
 
 Stream output
 -------------
@@ -116,33 +116,47 @@ Reset
 -----
 
 A two-stage synchronizer samples ``rst_n`` on every rising edge of ``clk``,
-on its fall as on its rise. The logic enters reset at the second rising edge
-after ``rst_n`` falls and leaves it at the second rising edge after ``rst_n``
-rises. In cycles, when edge k is the first to sample ``rst_n`` low, the
-logic is in reset from edge k + 1, and when edge j is the first to sample it
-high again, the logic leaves reset at edge j + 1. A pulse that no rising
-edge samples has no effect. A source that is not on ``clk`` must therefore
-hold ``rst_n`` low for at least two cycles, so that one edge samples it with
-its setup and hold met.
+on its fall as on its rise, and drives the asynchronous reset of every
+register. When edge k is the first to sample ``rst_n`` low, the logic is
+in reset from edge k + 1, and when edge j is the first to sample it high
+again, the logic leaves reset at edge j + 1. Cycle j + 1, which follows
+edge j + 1, is the first cycle after reset. A pulse that no rising edge
+samples has no effect, and reset takes effect only while ``clk`` runs. A
+source that is not on ``clk`` must hold ``rst_n`` low for at least two
+rising edges, so that one edge samples it with its setup and hold met.
+At power-up the port outputs are unknown until edge k + 1.
 
 Every port output changes only at a rising edge of ``clk``, in reset as at
 any other time, so a neighbour that is not reset with the block sees reset
 as it sees any register change. The edge at which the logic enters reset
 still completes a transfer that is offered and accepted before it (a beat
-with TVALID and TREADY high, or an APB access with PREADY high). From that
-edge, and until the edge at which the logic leaves reset:
+with TVALID and TREADY high, or an APB access with PREADY high). A register
+write that completes there is lost with the reset, and a zone-table write
+that completes there is written into the RAM. From that edge until the
+edge at which the logic leaves reset:
 
 - ``apb_pready`` is low, so no APB transfer completes. PREADY is driven from
-  a register, so it also stays low in the first cycle after the logic leaves
-  reset. An access started in that cycle waits and then completes normally;
-- ``axis_tvalid`` is low, and ``axis_tlast``, ``axis_tdest`` and ``irq`` are low;
-- the read gate is ignored.
+  a register, so it also stays low in the first cycle after reset;
+- ``axis_tvalid`` is low, and ``axis_tlast``, ``axis_tdest`` and ``irq`` are
+  low. A beat that was waiting on the port is withdrawn without a transfer,
+  the one exception to the rule that a beat holds until it transfers;
+- the read gate is not sampled. It is first sampled at edge j + 2, so a
+  gate that is high in the first cycle after reset counts as a rise in
+  that cycle.
+
+The APB slave needs no setup phase of its own. An access that is in its
+access phase at the edge where the logic enters reset, or that reaches it
+during reset, waits through the reset and then completes as an access in
+its access phase in the first cycle after reset would. It sees the
+registers as reset left them, so a read returns reset values and a write
+takes effect after reset. An access whose setup phase is in the first cycle
+after reset follows the APB rules above.
 
 Reset clears every register below to its reset value, empties the FIFO,
 drops any sector in flight without a TLAST beat, and marks the staging
 stale. The zone table RAM is not cleared, but every zone is invalid after
-reset. A read gate that is already high when reset ends counts as a rise,
-and it opens a zone-error sector because the staging is stale.
+reset. A read gate that is already high in the first cycle after reset
+opens a zone-error sector, because the staging is stale.
 
 Because a reset drops the sector in flight without its TLAST beat, a stream
 sink that is not reset with the block would join the beats it already took

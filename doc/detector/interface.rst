@@ -94,7 +94,8 @@ Output stream
 
 A beat transfers when ``m_axis_tvalid`` and ``m_axis_tready`` are both
 high, and a beat on the port holds its content until it transfers. Every
-input sector gives exactly one output sector, in input order, with one
+input sector that no reset drops gives exactly one output sector, in input
+order, with one
 output beat for every input beat: the same number of beats, TLAST on the
 last, and on each beat TKEEP for the bauds taken from the matching input
 beat. So a well-formed input sector comes out with the input's TKEEP and
@@ -122,30 +123,41 @@ Reset
 -----
 
 A two-stage synchronizer samples ``rst_n`` on every rising edge of ``clk``,
-on its fall as on its rise. The logic enters reset at the second rising edge
-after ``rst_n`` falls and leaves it at the second rising edge after ``rst_n``
-rises. In cycles, when edge k is the first to sample ``rst_n`` low, the
-logic is in reset from edge k + 1, and when edge j is the first to sample it
-high again, the logic leaves reset at edge j + 1. A pulse that no rising
-edge samples has no effect. A source that is not on ``clk`` must therefore
-hold ``rst_n`` low for at least two cycles, so that one edge samples it with
-its setup and hold met.
+on its fall as on its rise, and drives the asynchronous reset of every
+register. When edge k is the first to sample ``rst_n`` low, the logic is
+in reset from edge k + 1, and when edge j is the first to sample it high
+again, the logic leaves reset at edge j + 1. Cycle j + 1, which follows
+edge j + 1, is the first cycle after reset. A pulse that no rising edge
+samples has no effect, and reset takes effect only while ``clk`` runs. A
+source that is not on ``clk`` must hold ``rst_n`` low for at least two
+rising edges, so that one edge samples it with its setup and hold met.
+At power-up the port outputs are unknown until edge k + 1.
 
 Every port output changes only at a rising edge of ``clk``, in reset as at
-any other time. The front end, the stream consumer and the APB master need
-not be reset with the detector, and each sees its reset as it sees any
-register change: a beat or an access is either taken at an edge or refused
-there. The edge at which the logic enters reset still completes a transfer
-that is offered and accepted before it (a beat with TVALID and TREADY high
-on either stream, or an APB access with PREADY high), and that transfer is
-lost with the rest of the detector's state. From that edge until the end
-of the first cycle after the logic leaves reset:
+any other time. The stream consumer and the APB master need not be reset
+with the detector, and each sees its reset as it sees any register change:
+a beat or an access is either taken at an edge or refused there. The edge
+at which the logic enters reset still completes a transfer that is offered
+and accepted before it (a beat with TVALID and TREADY high on either
+stream, or an APB access with PREADY high). A beat or a register write
+taken there is lost with the rest of the detector's state, and a
+profile-table write that completes there is written into the RAM. From
+that edge until the end of the first cycle after reset:
 
 - ``s_axis_tready`` is low, so no input beat is accepted;
-- ``m_axis_tvalid``, ``m_axis_tlast`` and ``irq`` are low;
-- ``apb_pready`` is low, so no APB transfer completes. An access started in
-  the first cycle after the logic leaves reset waits and then completes
-  normally.
+- ``m_axis_tvalid``, ``m_axis_tlast`` and ``irq`` are low. A beat that was
+  waiting on the output port is withdrawn without a transfer, the one
+  exception to the rule that a beat holds until it transfers, so a
+  consumer that is not reset must accept TVALID falling without one;
+- ``apb_pready`` is low, so no APB transfer completes.
+
+The APB slave needs no setup phase of its own. An access that is in its
+access phase at the edge where the logic enters reset, or that reaches it
+during reset, waits through the reset and then completes as an access in
+its access phase in the first cycle after reset would. It sees the
+registers as reset left them, so a read returns reset values and a write
+takes effect after reset. An access whose setup phase is in the first cycle
+after reset follows the APB rules above.
 
 Reset drops every sector in flight, at the input and the output alike,
 without a TLAST beat, clears every register below to its reset value, and
@@ -153,7 +165,9 @@ empties the engines and the FIFOs. The profile RAM is not cleared, but
 every profile is invalid after reset and both active sets are empty.
 
 The detector can be reset alone, while the block feeding it and the block
-it feeds are not. A reset can therefore cut an output sector that the
+it feeds are not. The converse does not hold: the front end's interface
+specification requires its stream sink to be reset with it, so the
+detector must be reset whenever the front end is. A reset can therefore cut an output sector that the
 consumer still holds open, and start the input in the middle of an
 upstream sector. To keep both visible, the first output sector after every
 reset closes with the bad flag. That sector is whatever the input delivers
