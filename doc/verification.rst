@@ -131,11 +131,11 @@ make target          what runs                      checks
                                                     against an independent model
 ``test-pck``         22 unit runs of ous_pck        every stream beat and event against an
                                                     independent model
-``test-top-2r``      34 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
-                     its own 13 tests, 20 ous_1r
+``test-top-2r``      36 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
+                     its own 14 tests, 21 ous_1r
                      tests and one run from a
                      random register state
-``test-top-2r-full`` 53 runs of ous_2r: those of    as above (not in CI)
+``test-top-2r-full`` 55 runs of ous_2r: those of    as above (not in CI)
                      ``test-top-2r`` and the
                      ous_1r tests other than the
                      LMS and acquisition tests,
@@ -465,62 +465,68 @@ that both banks read the same point of the track, and the joint taps are
 exactly zero, whatever the NCO phase, and a pair of offsets that misses the
 delay by one sample must leave a signal.
 
-=============== ===================================================================
-test            case
-=============== ===================================================================
-offsets         offsets of +2, -2 and 0 samples and the full spread of 4 samples,
-                fields beyond +-128 clamped, and a control that must not null
-offset_wrap     fractions that wrap across a sample boundary (-1/64 against 63/64,
-                63/64 against 1 63/64, 0 against 1 0/64), and 63/64 against
-                64/64 and -1/64 against 0 on the same track, which may differ
-                by at most one stream LSB
-lane7_offset    a step of 1.17 samples, so lane 7 fires in most beats, at offsets
-                of +2 and +1 63/64; counts the instants that read sample 11
-asperity_one    an asperity on one reader only, weighted 0 in the joint taps, on
-                each reader in turn, then a Lorentzian sector with the
-                asperity on reader 1: hold is the OR of both readers
-lookahead       DR-10 on ous_2r: S = 3.33, a loop gain that asks for jumps past
-                the clamp, joint taps at m = -2 and +2; every beat keeps two
-                instants, and the model gathers z[k+2] wherever it lies
-random_2r       random sectors as ``random``, with random offsets, amplitudes,
-                joint taps and the reader an asperity hits
-acq_2r          hand-off at OSR 1.25, 2.0 and 3.33 with reader offsets of both
-                signs (up to -128 and +127) and unequal amplitudes: the model's
-                demodulator shift of each reader, the hand-off on the beat after
-                the window's last as planned from the rules, the first baud
-                served by 120, the jump within 0.04 T of the preamble and the
-                step within 500 ppm
-acq_deadline_2r the zone of target sector 775 (step 0x5E24DD, PW50/T 2.56, reader
-                offsets 91 and 116, reader 1 at 0.808), transparent, with a jump
-                of -0.45 T: the 112-baud window from baud 0 hands off at a
-                nominal count of 120 and the skip serves baud 121 first; the
-                window the rule picks (96 bauds) serves its first baud by 120.
-                Beats, counts and ``m`` come from the plan and the model
-acq_asperity_2r an asperity on reader 1 at OSR 2.0 and on reader 0 at OSR 3.33
-                in mid-preamble: the blocks under hold, pairs, window and hand-off
-                beat as planned; then hold on reader 1 from the beat after the
-                window's last at OSR 1.25, which costs no block and defers the
-                hand-off; in each the hold must come from the named reader alone
-acq_fail_2r     the three failure causes with reader offsets (no preamble, a
-                sector that ends first, hold on reader 1 past the deadline):
-                ACQ_FAIL, ``irq``, the failure bit of ACQ_STEP, and a bad sector
-                on the TLAST beat and in SECTOR_INFO
-lms_hold_2r     two Lorentzian sectors with acquisition and LMS on, full-scale
-                beats on reader 1, then on reader 0, in tracking: both equalizers
-                must skip updates for hold, each must make over 100 updates, the
-                hold must come from the named reader alone, and snapshots of both
-                readers are read all through (fails, see the known issues)
-lms_snap_2r     LMS_TAP1 after reset and its errors; a Lorentzian sector with
-                reader 1 inverted (negative centre joint tap): snapshots of both
-                readers before gear 1 (the zone's taps), in mid-sector and at the
-                end beat; both readers' taps must move, differ from each other,
-                and move mostly in the same direction
-zone_switch_2r  three back-to-back acquisition sectors between a zone at OSR 2.0
-                with reader 1 offset by 90/64 sample and a zone at OSR 3.33 with
-                no offset and other joint taps; each next sector rises while the
-                last one is still in the pipeline, and each hands off with its own
-                zone's offsets and a jump within 0.04 T of its preamble
-=============== ===================================================================
+=================== ===================================================================
+test                case
+=================== ===================================================================
+offsets             offsets of +2, -2 and 0 samples and the full spread of 4 samples,
+                    fields beyond +-128 clamped, and a control that must not null
+offset_wrap         fractions that wrap across a sample boundary (-1/64 against 63/64,
+                    63/64 against 1 63/64, 0 against 1 0/64), and 63/64 against
+                    64/64 and -1/64 against 0 on the same track, which may differ
+                    by at most one stream LSB
+lane7_offset        a step of 1.17 samples, so lane 7 fires in most beats, at offsets
+                    of +2 and +1 63/64; counts the instants that read sample 11
+asperity_one        an asperity on one reader only, weighted 0 in the joint taps, on
+                    each reader in turn, then a Lorentzian sector with the
+                    asperity on reader 1: hold is the OR of both readers
+lookahead           DR-10 on ous_2r: S = 3.33, a loop gain that asks for jumps past
+                    the clamp, joint taps at m = -2 and +2; every beat keeps two
+                    instants, and the model gathers z[k+2] wherever it lies
+random_2r           random sectors as ``random``, with random offsets, amplitudes,
+                    joint taps and the reader an asperity hits
+acq_2r              hand-off at OSR 1.25, 2.0 and 3.33 with reader offsets of both
+                    signs (up to -128 and +127) and unequal amplitudes: the model's
+                    demodulator shift of each reader, the hand-off on the beat after
+                    the window's last as planned from the rules, the first baud
+                    served by 120, the jump within 0.04 T of the preamble and the
+                    step within 500 ppm
+acq_deadline_2r     the zone of target sector 775 (step 0x5E24DD, PW50/T 2.56, reader
+                    offsets 91 and 116, reader 1 at 0.808), transparent, with a jump
+                    of -0.45 T: the 112-baud window from baud 0 hands off at a
+                    nominal count of 120 and the skip serves baud 121 first; the
+                    window the rule picks (96 bauds) serves its first baud by 120.
+                    Beats, counts and ``m`` come from the plan and the model
+acq_asperity_2r     an asperity on reader 1 at OSR 2.0 and on reader 0 at OSR 3.33
+                    in mid-preamble: the blocks under hold, pairs, window and hand-off
+                    beat as planned; then hold on reader 1 from the beat after the
+                    window's last at OSR 1.25, which costs no block and defers the
+                    hand-off; in each the hold must come from the named reader alone
+acq_fail_2r         the three failure causes with reader offsets (no preamble, a
+                    sector that ends first, hold on reader 1 past the deadline):
+                    ACQ_FAIL, ``irq``, the failure bit of ACQ_STEP, and a bad sector
+                    on the TLAST beat and in SECTOR_INFO
+acq_offset_clamp_2r one preamble sector at OSR 2.0 (112-baud window from baud 0,
+                    blocks of 16, lag 4, hand-off on beat s + 28), each run after a
+                    reset, with the offsets +128/-128, then +184/-163, +255/-256,
+                    +129/-129 and +200/-200: ACQ_PHASE and ACQ_STEP read from
+                    ``t + 26`` or ``t + 27`` against the model, and the registers and
+                    stream of every out-of-range pair equal to those of +128/-128
+lms_hold_2r         two Lorentzian sectors with acquisition and LMS on, full-scale
+                    beats on reader 1, then on reader 0, in tracking: both equalizers
+                    must skip updates for hold, each must make over 100 updates, the
+                    hold must come from the named reader alone, and snapshots of both
+                    readers are read all through (fails, see the known issues)
+lms_snap_2r         LMS_TAP1 after reset and its errors; a Lorentzian sector with
+                    reader 1 inverted (negative centre joint tap): snapshots of both
+                    readers before gear 1 (the zone's taps), in mid-sector and at the
+                    end beat; both readers' taps must move, differ from each other,
+                    and move mostly in the same direction
+zone_switch_2r      three back-to-back acquisition sectors between a zone at OSR 2.0
+                    with reader 1 offset by 90/64 sample and a zone at OSR 3.33 with
+                    no offset and other joint taps; each next sector rises while the
+                    last one is still in the pipeline, and each hands off with its own
+                    zone's offsets and a jump within 0.04 T of its preamble
+=================== ===================================================================
 
 The acquisition tests of ``ous_2r`` build their preambles as the ous_1r
 acquisition tests do, with reader ``r`` seeing the track ``d_r`` samples

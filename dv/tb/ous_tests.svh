@@ -1654,6 +1654,7 @@ class ous_tests;
       "lms_snap_2r": t_lms_snap_2r();
       "zone_switch_2r": t_zone_switch_2r();
       "acq_fail_2r": t_acq_fail_2r();
+      "acq_offset_clamp_2r": t_acq_offset_clamp_2r();
       default: known = 1'b0;
     endcase
   endtask

@@ -1014,3 +1014,186 @@
       expect_true(env.sb.sys_vif.irq === 1'b0, {what, ": irq still high after STATUS was cleared"});
     end
   endtask
+
+  // An acquisition register read in cycle t + after for the hand-off beat t,
+  // by the register timing, from its value before the sector and after it
+  function bit [31:0] acq_read_due(bit [11:0] addr, int after, bit [31:0] prior, bit [31:0] now);
+    bit [31:0] v;
+    if (after < 27) return prior;
+    v = now;
+    if (addr == OUS_REG_ACQ_STEP && after < 29) v[OUS_AS_WRAP_LSB+:OUS_AS_WRAP_W] = '0;
+    return v;
+  endfunction
+
+  // Reads back to back, one every two cycles, the first completing in cycle
+  // `first` of the model's beat numbering
+  task reads_from(longint first, bit [11:0] addrs[$], output bit [31:0] got[$]);
+    bit [31:0] v;
+    bit slverr;
+    got.delete();
+    while (env.sb.dp.cycle_count < first - 2) env.cycles(1);
+    expect_equal(env.sb.dp.cycle_count, first - 2, "cycle before the first timed read");
+    foreach (addrs[i]) begin
+      env.apb.access(1'b0, addrs[i], 32'h0, 4'h0, v, slverr, i < addrs.size() - 1);
+      got.push_back(v);
+    end
+    expect_equal(env.sb.dp.cycle_count, first + 2 * addrs.size() - 1, "cycle after the timed reads");
+  endtask
+
+  // Samples, tentative bits and bad flags in which two received sectors
+  // differ, or -1 when one is missing
+  function int rx_differ(ous_rx_sector a, ous_rx_sector b);
+    int n;
+    if (a == null || b == null) return -1;
+    n = (a.count() > b.count()) ? a.count() - b.count() : b.count() - a.count();
+    for (int k = 0; k < a.count() && k < b.count(); k++)
+    if (a.sample[k] != b.sample[k] || a.bits[k] != b.bits[k]) n++;
+    if (a.bad != b.bad) n++;
+    return n;
+  endfunction
+
+  // Reader offsets beyond +-128 in an acquisition zone. Both the
+  // interpolator and the demodulator must take the clamped offset, so every
+  // pair below is the sector of +128/-128 written directly. The tracks are
+  // 2 samples late on reader 0 and 2 early on reader 1. Each sector follows
+  // a reset, so it starts from NCO phase 0 on the same beats, and the
+  // registers and the stream are compared with the model and, without it,
+  // with the first sector. ACQ_PHASE and ACQ_STEP are read back to back from
+  // t + 26 or t + 27 of the hand-off beat t, so that the reads land on both
+  // sides of each change.
+  task t_acq_offset_clamp_2r();
+    localparam int Lead = 6;
+    localparam int Beats = 64;
+    localparam int Handoff = 28;
+    localparam real Aim = 0.31;
+    int pairs[5][2];
+    real delay[2];
+    real amplitude[2];
+    real spb;
+    real first;
+    bit [47:0] made0[$];
+    bit [47:0] made1[$];
+    ous_zone_cfg cfg;
+    ous_acq_sector r;
+    acq_plan plan;
+    ous_rx_sector rx;
+    ous_rx_sector reference_rx;
+    bit [31:0] reference[3];
+    bit [31:0] prior[2];
+    bit [31:0] model_prior[2];
+    bit [31:0] after[3];
+    bit [31:0] model_after[2];
+    bit [11:0] addrs[$];
+    bit [31:0] got[$];
+    longint start_phase;
+    longint step;
+    int record;
+    int n;
+    int skew;
+    int at;
+    int slot;
+    string what;
+    pairs = '{'{128, -128}, '{184, -163}, '{255, -256}, '{129, -129}, '{200, -200}};
+    delay = '{2.0, -2.0};
+    amplitude = '{21.0, 18.0};
+    reference_rx = null;
+    reference = '{0, 0, 0};
+
+    // Window of 7 blocks of 16 bauds from baud 0: the last block ends in
+    // beat s + 27, and two readers hand off a beat later
+    plan = new(STEP_200, 0, 112, 4, 4);
+    plan.hold.delete();
+    plan.run();
+    expect_equal(plan.handoff_beat(), Handoff, "planned hand-off beat");
+
+    // The same beats for every sector, from NCO phase 0
+    spb = step_real(STEP_200);
+    first = (Aim - 0.5) * spb + real'(Lead * OUS_LANES);
+    while (first > 4.0 * spb) first -= 4.0 * spb;
+    preamble_beats(Lead + Beats + 2, spb, 2.0, first + delay[0], amplitude[0], 400, 0, 0.0, made0);
+    preamble_beats(Lead + Beats + 2, spb, 2.0, first + delay[1], amplitude[1], 400, 0, 0.0, made1);
+
+    foreach (pairs[k]) begin
+      what = $sformatf("offsets %0d and %0d", pairs[k][0], pairs[k][1]);
+      env.reset();
+      cfg = acq_zone(STEP_200, 0, 112, 2, 4, 120, 0);
+      cfg.offset = '{9'(pairs[k][0]), 9'(pairs[k][1])};
+      joint_centre(cfg, 128, 128);
+      install_zone(0, cfg);
+      env.select_zone(0);
+      env.regs.clear_status();
+      env.regs.read(OUS_REG_ACQ_STEP, prior[0]);
+      env.regs.read(OUS_REG_ACQ_PHASE, prior[1]);
+      model_prior = '{env.sb.ctl.acq_step, env.sb.ctl.acq_phase};
+
+      env.adc.queue.delete();
+      env.adc.queue_second.delete();
+      env.align();
+      acq_start_beat = env.sb.dp.cycle_count + 1 + Lead;
+      start_phase = idle_phase_at(acq_start_beat, step);
+      expect_equal(start_phase, 0, {what, ": NCO phase on the start beat"});
+      foreach (made0[m]) env.adc.queue.push_back(made0[m]);
+      foreach (made1[m]) env.adc.queue_second.push_back(made1[m]);
+
+      // Reads from t + 26 on even sectors and t + 27 on odd ones, starting
+      // with ACQ_PHASE or ACQ_STEP in turn every two sectors
+      skew = k % 2;
+      if ((k / 2) % 2 == 0)
+        addrs = '{OUS_REG_ACQ_PHASE, OUS_REG_ACQ_STEP, OUS_REG_ACQ_PHASE, OUS_REG_ACQ_STEP};
+      else addrs = '{OUS_REG_ACQ_STEP, OUS_REG_ACQ_PHASE, OUS_REG_ACQ_STEP, OUS_REG_ACQ_PHASE};
+      record = env.sb.dp.acq.sectors.size();
+      n = env.sb.rx.size();
+      fork
+        env.gate_after(Lead, Beats);
+        reads_from(acq_start_beat + Handoff + 26 + skew, addrs, got);
+      join
+      env.drain();
+      env.regs.read(OUS_REG_ACQ_STEP, after[0]);
+      env.regs.read(OUS_REG_ACQ_PHASE, after[1]);
+      env.regs.read(OUS_REG_ACQ_MAG, after[2]);
+      acq_verdict(1'b0, what);
+      rx = (env.sb.rx.size() == n + 1) ? env.sb.rx[n] : null;
+      expect_true(rx != null && rx.count() > 200, {what, ": sector not received whole"});
+
+      // Against the model, which demodulates at the clamped offsets
+      r = handoff_record((env.sb.dp.acq.sectors.size() > record) ? record : -1, what);
+      if (r != null) begin
+        check_readers(r, cfg, what);
+        expect_equal(r.handoff_beat - acq_start_beat, Handoff, {what, ": hand-off beat"});
+        check_aim(r, STEP_200, Aim, what);
+        model_after = '{env.sb.ctl.acq_step, env.sb.ctl.acq_phase};
+        expect_equal(model_after[1], r.reg_phase, {what, ": ACQ_PHASE of the model's register file"});
+        expect_equal(after[0], model_after[0], {what, ": ACQ_STEP after the sector"});
+        expect_equal(after[1], model_after[1], {what, ": ACQ_PHASE after the sector"});
+        expect_equal(after[2], r.reg_mag, {what, ": ACQ_MAG after the sector"});
+        foreach (got[i]) begin
+          at = 26 + skew + 2 * i;
+          slot = (addrs[i] == OUS_REG_ACQ_STEP) ? 0 : 1;
+          expect_equal(got[i], acq_read_due(addrs[i], at, model_prior[slot], model_after[slot]), $sformatf(
+                       "%s: 0x%03h read in t + %0d, model", what, addrs[i], at));
+        end
+      end
+
+      // Against the sector of +128/-128, without the model
+      if (k == 0) begin
+        reference = after;
+        reference_rx = rx;
+        expect_true(after[0][OUS_AS_HANDOFF] && after[0][OUS_AS_VALID], {
+                    what, ": ACQ_STEP without hand-off and estimate"});
+      end else begin
+        expect_equal(after[0], reference[0], {what, ": ACQ_STEP against +128/-128"});
+        expect_equal(after[1], reference[1], {what, ": ACQ_PHASE against +128/-128"});
+        expect_equal(after[2], reference[2], {what, ": ACQ_MAG against +128/-128"});
+        foreach (got[i]) begin
+          at = 26 + skew + 2 * i;
+          slot = (addrs[i] == OUS_REG_ACQ_STEP) ? 0 : 1;
+          expect_equal(got[i], acq_read_due(addrs[i], at, prior[slot], reference[slot]), $sformatf(
+                       "%s: 0x%03h read in t + %0d, against +128/-128", what, addrs[i], at));
+        end
+        expect_equal(rx_differ(rx, reference_rx), 0, {
+                     what, ": stream samples and bits that differ from +128/-128"});
+      end
+      $display("MEASURE acq offset clamp 2r: %s, ACQ_STEP 0x%08h ACQ_PHASE 0x%08h ACQ_MAG 0x%08h, %0d samples",
+               what, after[0], after[1], after[2], (rx == null) ? -1 : rx.count());
+    end
+  endtask

@@ -27,7 +27,7 @@ TB2_BUILD := $(BUILD)/tb_2r
 TB2_DUT := ous_2r
 TB2_OWN_RUNS := offsets:41 offset_wrap:42 lane7_offset:43 asperity_one:44 lookahead:45 \
 	random_2r:47 acq_2r:61 acq_asperity_2r:62 lms_hold_2r:63 lms_snap_2r:64 zone_switch_2r:65 \
-	acq_fail_2r:66 acq_deadline_2r:67
+	acq_fail_2r:66 acq_deadline_2r:67 acq_offset_clamp_2r:68
 TB2_RUNS := $(TB2_OWN_RUNS) regs:1 zero_phase:2 seven:3 osr125:6 osr333:8 phase_clamp:15 \
 	loop_latency:16 hold:20 random:17 reset_mid:14 acq_timing:50 nco_steps:61 nco_handoff:62 \
 	nco_freq_limit:63 acq_hold:43 acq_latency:41 acq_half:46 acq_asperity:44 lms_regs:41 \
