@@ -1,29 +1,55 @@
 // Front end environment, detector scoreboard and the detector's output sectors
 
 class ous_chain_env;
+  localparam int WATCH_W = 241;
+  localparam realtime SETTLE = 0.05;
+
   ous_env fe;
   ous_det_scoreboard det_sb;
   ous_det_sink det_sink;
   ous_det_apb_master det_apb;
+  virtual ous_sys_if det_sys_vif;
   virtual ous_axis_if det_out_vif;
+  virtual ous_chain_watch_if watch_vif;
   int drain_limit;
 
   // Detector output sectors: LLRs in the samples, hard decisions in the bits
   ous_rx_sector det_rx[$];
   ous_rx_sector det_now;
 
+  // Detector resets alone and the checks around them
+  int det_resets;
+  int fall_windows;
+  int rise_windows;
+  int window_errors;
+  int first_checked;
+  bit first_due;
+
   function new(virtual ous_sys_if sys_vif, virtual ous_sys_if det_sys_vif,
                virtual ous_adc_if adc_vif, virtual ous_gate_if gate_vif, virtual ous_apb_if apb_vif,
                virtual ous_apb_if det_apb_vif, virtual ous_axis_if axis_vif,
                virtual ous_det_in_if det_in_vif, virtual ous_axis_if det_out_vif,
-               virtual ous_det_probe_if probe_vif, longint unsigned seed);
+               virtual ous_det_probe_if probe_vif, virtual ous_chain_watch_if watch_vif,
+               longint unsigned seed);
     fe = new(sys_vif, adc_vif, gate_vif, apb_vif, axis_vif, seed);
     det_sb = new(det_sys_vif, det_in_vif, det_out_vif, det_apb_vif, probe_vif);
     det_sink = new(det_out_vif);
     det_apb = new(det_apb_vif);
+    this.det_sys_vif = det_sys_vif;
     this.det_out_vif = det_out_vif;
+    this.watch_vif = watch_vif;
     drain_limit = 40000;
     det_now = new();
+    det_resets = 0;
+    fall_windows = 0;
+    rise_windows = 0;
+    window_errors = 0;
+    first_checked = 0;
+    first_due = 1'b0;
+    if ($bits(watch_vif.outputs) != WATCH_W)
+      ous_report::error("chain", $sformatf(
+                        "watched outputs are %0d bits, expected %0d", $bits(watch_vif.outputs), WATCH_W
+                        ));
   endfunction
 
   // The front end's sink stays idle: the detector is its consumer
@@ -37,19 +63,128 @@ class ous_chain_env;
     join_none
   endtask
 
+  // Output sectors as a consumer sees them, with the beats of a sector cut
+  // by a reset joined to the next. The first TLAST beat after each reset
+  // of the detector must carry the bad flag. A cycle is in reset when the
+  // edge two before its end sampled rst_n low.
   task collect();
+    bit [2:0] low;
+    low = '0;
     forever begin
       @(det_out_vif.mon_cb);
+      low = {low[1:0], det_sys_vif.mon_cb.rst_n !== 1'b1};
+      if (low[2]) begin
+        first_due = 1'b1;
+        continue;
+      end
       if (det_out_vif.mon_cb.tvalid === 1'b1 && det_out_vif.mon_cb.tready === 1'b1) begin
         det_now.add(det_out_vif.mon_cb.tdata, det_out_vif.mon_cb.tuser, det_out_vif.mon_cb.tkeep,
                     '0, det_sb.cycle);
         if (det_out_vif.mon_cb.tlast === 1'b1) begin
           det_now.bad = det_out_vif.mon_cb.tuser[OUS_DET_BAD_BIT];
+          if (first_due) begin
+            first_checked++;
+            if (!det_now.bad)
+              ous_det_report::error("chain", $sformatf(
+                                    "first output sector after reset closes good (%0d bauds)",
+                                    det_now.count()
+                                    ));
+            first_due = 1'b0;
+          end
           det_rx.push_back(det_now);
           det_now = new();
         end
       end
     end
+  endtask
+
+  // Both blocks together; returns in the cycle the logic leaves reset
+  task reset(int length = 4);
+    @(negedge fe.sys_vif.clk);
+    #0.4;
+    fe.sys_vif.rst_n = 1'b0;
+    det_sys_vif.rst_n = 1'b0;
+    fe.cycles(length);
+    @(negedge fe.sys_vif.clk);
+    #0.4;
+    fe.sys_vif.rst_n = 1'b1;
+    det_sys_vif.rst_n = 1'b1;
+    @(posedge fe.sys_vif.clk);
+    @(posedge fe.sys_vif.clk);
+  endtask
+
+  // Waits for a cycle in mid-sector with a beat of the front end on the
+  // port and the detector ready, after at least `beats` beats of the
+  // sector; returns just after that cycle's rising edge
+  task wait_traffic(int beats, int limit, output bit found);
+    found = 1'b0;
+    for (int n = 0; n < limit; n++) begin
+      @(posedge watch_vif.clk);
+      #(SETTLE);
+      if (fe.sb.beat_in_sector >= beats && watch_vif.fe_tvalid === 1'b1 &&
+          watch_vif.det_tready === 1'b1 && watch_vif.fe_tlast === 1'b0) begin
+        found = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  // One level on the detector's rst_n. No output of either block may change
+  // from there to the next rising edge.
+  task drive_det_reset(bit level);
+    logic [WATCH_W-1:0] held;
+    realtime driven_at;
+    realtime changed_at;
+    realtime edge_at;
+    string changed;
+    changed = "";
+    held = watch_vif.outputs;
+    det_sys_vif.rst_n = level;
+    driven_at = $realtime;
+    fork
+      begin
+        fork
+          begin
+            wait (watch_vif.outputs !== held);
+            changed_at = $realtime;
+            changed = watch_vif.changed(held);
+          end
+        join_none
+        @(posedge watch_vif.clk);
+        edge_at = $realtime;
+        disable fork;
+      end
+    join
+    if (level) rise_windows++;
+    else fall_windows++;
+    if (changed != "" && changed_at < edge_at) begin
+      window_errors++;
+      ous_report::error("chain", $sformatf(
+                        "%0.2f ns after rst_n of the detector %s, %0.2f ns before the rising edge:%s",
+                        changed_at - driven_at,
+                        level ? "rose" : "fell",
+                        edge_at - changed_at,
+                        changed
+                        ));
+    end
+  endtask
+
+  // The detector's reset alone, called just after a rising edge: rst_n
+  // falls `fall` ns after that edge, `edges` rising edges sample it low,
+  // and it rises `rise` ns after the last of them
+  task det_reset(realtime fall, int edges, realtime rise);
+    #(fall - SETTLE);
+    det_resets++;
+    ous_report::note("chain", $sformatf(
+                     "detector reset %0d: rst_n falls %0.2f ns into the cycle, low for %0d edges",
+                     det_resets,
+                     fall,
+                     edges
+                     ));
+    drive_det_reset(1'b0);
+    repeat (edges - 1) @(posedge watch_vif.clk);
+    #(rise);
+    drive_det_reset(1'b1);
   endtask
 
   // Profile words into the shadow bank of entry p, then the commit

@@ -18,9 +18,7 @@ module ous_chain_tb_top;
   ous_det_in_if det_in (.clk(clk));
   ous_axis_if det_out (.clk(clk));
   ous_det_probe_if probe (.clk(clk));
-
-  // One reset for both blocks
-  assign det_sys.rst_n = sys.rst_n;
+  ous_chain_watch_if watch (.clk(clk));
 
   ous_1r fe (
       .clk(clk),
@@ -89,6 +87,27 @@ module ous_chain_tb_top;
   // TREADY once, so the detector's ready is copied in procedurally
   always @(det_in.tready) axis.tready = det_in.tready;
 
+  assign watch.fe_pready   = apb.pready;
+  assign watch.fe_prdata   = apb.prdata;
+  assign watch.fe_pslverr  = apb.pslverr;
+  assign watch.fe_tvalid   = axis.tvalid;
+  assign watch.fe_tdata    = axis.tdata;
+  assign watch.fe_tuser    = axis.tuser;
+  assign watch.fe_tkeep    = axis.tkeep;
+  assign watch.fe_tlast    = axis.tlast;
+  assign watch.fe_tdest    = axis.tdest;
+  assign watch.fe_irq      = sys.irq;
+  assign watch.det_tready  = det_in.tready;
+  assign watch.det_tvalid  = det_out.tvalid;
+  assign watch.det_tdata   = det_out.tdata;
+  assign watch.det_tuser   = det_out.tuser;
+  assign watch.det_tkeep   = det_out.tkeep;
+  assign watch.det_tlast   = det_out.tlast;
+  assign watch.det_pready  = det_apb.pready;
+  assign watch.det_prdata  = det_apb.prdata;
+  assign watch.det_pslverr = det_apb.pslverr;
+  assign watch.det_irq     = det_sys.irq;
+
   assign probe.sec_take  = det.in_sec_take;
   assign probe.sec_prof  = det.in_sec_prof;
   assign probe.frame_err = det.in_frame_err;
@@ -99,15 +118,18 @@ module ous_chain_tb_top;
   string test_name = "chain";
   int unsigned seed = 1;
 
-  // Reset as in the front end's testbench: two edges with rst_n high, then
-  // the fall, with the bound checkers off until then
+  // Both resets together: two edges with rst_n high, then the fall. The
+  // bound checkers stay off until the logic has entered reset.
   localparam realtime RESET_FALL = 4.7;
   initial begin
     $assertoff(0, fe);
     $assertoff(0, det);
     sys.rst_n = 1'b1;
+    det_sys.rst_n = 1'b1;
     #(RESET_FALL);
     sys.rst_n = 1'b0;
+    det_sys.rst_n = 1'b0;
+    repeat (2) @(posedge clk);
     #0.1;
     $asserton(0, fe);
     $asserton(0, det);
@@ -129,10 +151,11 @@ module ous_chain_tb_top;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("SEED=%d", seed));
     void'($urandom(seed));
-    env = new(sys, det_sys, adc, gate, apb, det_apb, axis, det_in, det_out, probe, longint'(seed));
+    env = new(sys, det_sys, adc, gate, apb, det_apb, axis, det_in, det_out, probe, watch,
+              longint'(seed));
     tests = new(env);
     env.start();
-    env.fe.reset();
+    env.reset();
     tests.run_chain(test_name, known);
     if (!known) ous_report::error("tb", {"unknown test ", test_name});
     env.drain();
