@@ -8,50 +8,53 @@ CHAIN_PW50 ?= 200
 CHAIN_SNR ?= 22
 CHAIN_PROFILE := dv/tests/cases/chain_profile_pw200_snr22.txt
 
-# CI: a few sectors on fixed seeds, bit-exact in both blocks and the BER
-# below a ceiling that only a broken chain reaches
-CHAIN_RUNS := 1 2
+# Runs are test:seed. CI: a few sectors on fixed seeds, bit-exact in both
+# blocks and the BER below a ceiling that only a broken chain reaches, and
+# as many with the detector reset alone in every other sector
+CHAIN_RUNS := chain:1 chain:2 det_reset_alone:1 det_reset_alone:2
 CHAIN_SECTORS := 8
 CHAIN_CEILING := 1e-2
 
 # Outside CI: more sectors and seeds, for the BER figure
-CHAIN_FULL_RUNS := 11 12 13 14 15 16 17 18
+CHAIN_FULL_RUNS := chain:11 chain:12 chain:13 chain:14 chain:15 chain:16 chain:17 chain:18
 CHAIN_FULL_SECTORS := 125
 
 # Profile training, the procedure of the training guidance on the same zone
 CHAIN_TRAIN_SEED := 101
 CHAIN_TRAIN_SECTORS := 100
 
-# One run: prints its verdict line and leaves a log. Arguments: seed,
+# One run: prints its verdict line and leaves a log. Arguments: test:seed,
 # build folder, sectors, ceiling.
 define chain_one
-seed=$$1; build=$$2; log=$$build/chain-$$seed.log; \
-$(call sim_run,$(CHAIN_FILES),$(CHAIN_TOP),$$seed,+TEST=chain +SEED=$$seed +SECTORS=$$3 \
+test=$${1%%:*}; seed=$${1##*:}; build=$$2; log=$$build/$$test-$$seed.log; \
+$(call sim_run,$(CHAIN_FILES),$(CHAIN_TOP),$$seed,+TEST=$$test +SEED=$$seed +SECTORS=$$3 \
   +PW50=$(CHAIN_PW50) +SNR=$(CHAIN_SNR) +BER_LIMIT=$$4 +PROFILE=$(abspath $(CHAIN_PROFILE))) >$$log 2>&1; \
 status=$$?; \
-if [ $$status -eq 0 ] && grep -q "^PASS chain seed $$seed" $$log; then \
-  echo "PASS chain seed $$seed"; \
+if [ $$status -eq 0 ] && grep -q "^PASS $$test seed $$seed" $$log; then \
+  echo "PASS $$test seed $$seed"; \
 else \
-  echo "FAIL chain seed $$seed ($$log)"; \
+  echo "FAIL $$test seed $$seed ($$log)"; \
   grep -q -E "^(FAIL|ERROR)" $$log && grep -m 3 -E "^(FAIL|ERROR)" $$log | sed 's/^/    /' || tail -n 5 $$log | sed 's/^/    /'; \
 fi
 endef
 export CHAIN_ONE_SCRIPT = $(chain_one)
 
-# $(call chain_suite,BUILD,SEEDS,SECTORS,CEILING): every run, the BER of
-# each, the sum over all runs, then one count; a run without a verdict fails
+# $(call chain_suite,BUILD,RUNS,SECTORS,CEILING): every run, the BER of
+# each chain run, the sum over them, then one count; a run without a
+# verdict fails
 define chain_suite
 	@mkdir -p $(1)
-	@rm -f $(1)/verdicts.txt $(1)/chain-*.log
+	@rm -f $(1)/verdicts.txt $(1)/*-*.log
 	@test -r $(CHAIN_PROFILE) || { echo "FAIL chain: no profile $(CHAIN_PROFILE)"; exit 1; }
-	@for seed in $(2); do echo "$$seed $(1) $(3) $(4)"; done | \
+	@for run in $(2); do echo "$$run $(1) $(3) $(4)"; done | \
 	  xargs -P $(TB_JOBS) -L 1 bash -c "$$CHAIN_ONE_SCRIPT" chain_one | tee $(1)/verdicts.txt
-	@pass=$$(grep -c '^PASS' $(1)/verdicts.txt); total=$(words $(2)); \
-	  for seed in $(2); do \
-	    grep -q -E "^(PASS|FAIL) chain seed $$seed( |$$)" $(1)/verdicts.txt || echo "FAIL chain seed $$seed: no verdict"; \
+	@pass=$$(grep -c '^PASS' $(1)/verdicts.txt); total=$(words $(2)); counted=0; \
+	  for run in $(2); do \
+	    grep -q -E "^(PASS|FAIL) $${run%%:*} seed $${run##*:}( |$$)" $(1)/verdicts.txt || \
+	      echo "FAIL $${run%%:*} seed $${run##*:}: no verdict"; \
 	  done; \
-	  grep -h '^MEASURE chain BER' $(1)/chain-*.log 2>/dev/null; \
-	  python3 $(CHAIN_DIR)/ous_chain_ber.py $(1)/chain-*.log; counted=$$?; \
+	  grep -h '^MEASURE' $(1)/*-*.log 2>/dev/null; \
+	  $(if $(filter chain:%,$(2)),python3 $(CHAIN_DIR)/ous_chain_ber.py $(1)/chain-*.log; counted=$$?;) \
 	  echo "$$pass passed, $$(( total - pass )) failed"; \
 	  [ $$pass -eq $$total ] && [ $$counted -eq 0 ]
 endef

@@ -46,6 +46,7 @@ class ous_chain_tests extends ous_tests;
     case (test_name)
       "chain": t_chain();
       "chain_train": t_chain_train();
+      "det_reset_alone": t_det_reset_alone();
       default: known = 1'b0;
     endcase
   endtask
@@ -202,6 +203,146 @@ class ous_chain_tests extends ous_tests;
     $display(
         "MEASURE chain BER: %0d errors in %0d data bits (%0d sectors), BER %0.3e at PW50/T %0.2f, input SNR %0.1f dB; the front end's slicer %0d errors",
         det_errors, data_bits, aligned_sectors, ber, real'(pw50_centi) / 100.0, snr_db, fe_errors);
+    expect_true(ber <= ber_limit, $sformatf("BER %0.3e above the ceiling %0.1e", ber, ber_limit));
+  endtask
+
+  // Reset kinds of det_reset_alone
+  localparam int RESET_PULSE = 0;
+  localparam int RESET_SHORT = 1;
+  localparam int RESET_LONG = 2;
+
+  // One reset of the detector alone in mid-sector, with a beat on the port
+  // and the detector taking it. A long one holds the front end's stream for
+  // 200 to 400 cycles, several times the 64-beat FIFO at the sector's rate.
+  task reset_in_sector(int index, int kind);
+    int beats;
+    int edges;
+    realtime fall;
+    realtime rise;
+    bit found;
+    case (kind)
+      RESET_PULSE: edges = 1;
+      RESET_SHORT: edges = $urandom_range(6, 2);
+      default: edges = $urandom_range(400, 200);
+    endcase
+    beats = (kind == RESET_LONG) ? $urandom_range(200, 20) : $urandom_range(500, 20);
+    chain.wait_traffic(beats, 20000, found);
+    expect_true(found, $sformatf(
+                "sector %0d: no cycle after beat %0d with a beat on the port and the detector ready",
+                index,
+                beats
+                ));
+    if (!found) return;
+    fall = 0.1 * $urandom_range(29, 1);
+    rise = 0.1 * $urandom_range(29, 1);
+    $display("NOTE  [%s] sector %0d: detector reset at beat %0d, front end FIFO level %0d", name,
+             index, env.sb.beat_in_sector, env.sb.pck.level());
+    chain.det_reset(fall, edges, rise);
+  endtask
+
+  // The detector reset alone, in every odd sector, while the front end runs
+  // on. Each run has a one-cycle pulse, a pulse of 2 to 6 cycles and a reset
+  // that overflows the front end's FIFO, and the rest of its resets are
+  // pulses of either kind.
+  task t_det_reset_alone();
+    bit [31:0] words[OUS_DET_PROF_WORDS];
+    bit [31:0] valid;
+    int kinds[$];
+    int planned;
+    real ber;
+    if (profile_path == "") begin
+      ous_report::error(name, "no +PROFILE= file given");
+      return;
+    end
+    if (!read_profile(profile_path, words)) return;
+    planned = sectors / 2;
+    if (planned < 3) begin
+      ous_report::error(name, $sformatf("%0d sectors give %0d resets, 3 needed", sectors, planned));
+      return;
+    end
+    kinds = {RESET_PULSE, RESET_SHORT, RESET_LONG};
+    while (kinds.size() < planned) kinds.push_back($urandom_range(RESET_SHORT, RESET_PULSE));
+    kinds.shuffle();
+
+    setup_front_end();
+    chain.load_profile(ZONE, words);
+    chain.det_apb.read(OUS_DET_REG_PROF_VALID, valid);
+    expect_true(valid[ZONE], "detector profile not valid after its commit");
+    chain.det_sink.set_random(85);
+
+    for (int s = 0; s < sectors; s++) begin
+      bit [31:0] info;
+      bit [31:0] status;
+      bit [31:0] sync_index;
+      bit with_reset;
+      int kind;
+      ous_rx_sector fe_rx;
+      ous_rx_sector det_rx;
+      with_reset = (s % 2 == 1);
+      kind = with_reset ? kinds[s/2] : -1;
+      env.sector_seed = 64'(seed_base()) * 64'd100000 + 64'(s) + 64'd1;
+      fork
+        env.channel_sector();
+        if (with_reset) reset_in_sector(s, kind);
+      join
+      chain.drain();
+      env.regs.read(OUS_REG_SYNC_INDEX, sync_index);
+      sector_report(info, status);
+
+      // Front end: backpressure only, and an overflow after the long reset
+      expect_equal(env.sb.rx.size(), s + 1, "front end sectors");
+      expect_equal(chain.det_rx.size(), s + 1, "detector sectors, cut ones joined to the next");
+      if (env.sb.rx.size() != s + 1 || chain.det_rx.size() != s + 1) return;
+      fe_rx  = env.sb.rx[s];
+      det_rx = chain.det_rx[s];
+      expect_true(info[OUS_SI_SYNC_FOUND], $sformatf("sector %0d: no sync mark found", s));
+      if (kind == RESET_LONG) begin
+        expect_true(status[OUS_ST_OVERFLOW], $sformatf(
+                    "sector %0d: OVERFLOW not set after a long detector reset", s));
+        expect_true(info[OUS_SI_OVERFLOW] && info[OUS_SI_BAD] && fe_rx.bad, $sformatf(
+                    "sector %0d: not closed bad with a drop after a long detector reset", s));
+      end else begin
+        expect_true(!status[OUS_ST_OVERFLOW] && !info[OUS_SI_OVERFLOW], $sformatf(
+                    "sector %0d: overflow without a long stall", s));
+        expect_equal(fe_rx.count(), info[OUS_SI_BAUDS_LSB+:16], $sformatf(
+                     "sector %0d: bauds on the stream against SECTOR_INFO", s));
+      end
+
+      // Detector: a cut sector closes bad, a whole one as the front end's
+      if (with_reset) begin
+        expect_true(det_rx.bad, $sformatf("sector %0d: cut by a reset, closes good", s));
+        chain.load_profile(ZONE, words);
+        chain.det_apb.read(OUS_DET_REG_PROF_VALID, valid);
+        expect_true(valid[ZONE], $sformatf("sector %0d: profile not valid after its reload", s));
+      end else begin
+        int offset;
+        expect_equal(det_rx.count(), fe_rx.count(), $sformatf(
+                     "sector %0d bauds out of the detector", s));
+        if (s > 0)
+          expect_equal(det_rx.bad, fe_rx.bad, $sformatf(
+                       "sector %0d: bad flag out of the detector against the front end's", s));
+        offset = int'(sync_index[15:0]) - int'(env.channel.sync_last_bit());
+        if (info[OUS_SI_SYNC_FOUND]) begin
+          aligned_sectors++;
+          count_errors(s, fe_rx, det_rx, offset);
+        end
+      end
+    end
+
+    // Every reset seen and checked
+    expect_equal(chain.det_resets, planned, "detector resets made");
+    expect_equal(chain.det_sb.resets, chain.det_resets, "detector resets seen by its scoreboard");
+    expect_equal(chain.fall_windows, chain.det_resets, "fall windows checked");
+    expect_equal(chain.rise_windows, chain.det_resets, "rise windows checked");
+    expect_equal(chain.first_checked, chain.det_resets + 1, "first sectors after a reset checked");
+    $display("STATS %s: %0d detector resets, %0d fall and %0d rise windows checked, %0d with an output change",
+             name, chain.det_resets, chain.fall_windows, chain.rise_windows, chain.window_errors);
+    expect_true(chain.fall_windows > 0, "no fall window checked");
+    expect_true(data_bits > 0, "no data bit counted");
+    if (data_bits == 0) return;
+    ber = real'(det_errors) / real'(data_bits);
+    $display("MEASURE %s BER: %0d errors in %0d data bits (%0d whole sectors); the front end's slicer %0d errors",
+             name, det_errors, data_bits, aligned_sectors, fe_errors);
     expect_true(ber <= ber_limit, $sformatf("BER %0.3e above the ceiling %0.1e", ber, ber_limit));
   endtask
 
