@@ -245,21 +245,35 @@ The first sector after reset is closed bad by the detector, as every first
 sector after reset is. Its LLRs are computed as for any other sector, so
 its bits are counted.
 
+The ``det_reset_alone`` test resets the detector alone in every other
+sector while the front end's ``rst_n`` stays high. Its ``rst_n`` falls at a
+random point of a cycle in which a beat of the front end is on the port and
+the detector takes it. Each run has a pulse sampled by one edge, one
+sampled by 2 to 6 edges and one of 200 to 400 edges, which overflows the
+front end's FIFO, so that sector must close bad with OVERFLOW set. No
+output of either block may change from a fall or a rise of ``rst_n`` to the
+next rising edge, and the run prints how many such windows it checked and
+fails if it checked none. Both scoreboards check their streams across the
+resets, the first output sector after each reset must close bad, and the
+profile is committed again after each reset. The sectors without a reset
+are counted for the BER as in ``chain``.
+
 ========================= =====================================================
 target                    what runs
 ========================= =====================================================
-``test-chain``            seeds 1 and 2, 8 sectors each, two at a time; each
-                          run passes only with both blocks bit-exact against
-                          their models, every mark found and a BER of at most
-                          1e-2, which only a broken chain reaches (in CI)
+``test-chain``            ``chain`` and ``det_reset_alone`` on seeds 1 and 2,
+                          8 sectors each, two at a time; each run passes only
+                          with both blocks bit-exact against their models,
+                          every mark found and a BER of at most 1e-2, which
+                          only a broken chain reaches (in CI)
 ``test-chain-full``       seeds 11 to 18, 125 sectors each, the same checks,
                           and the BER summed over all runs with its bit count
                           (outside CI)
 ``chain-profile``         the training run and the profile case file
 ========================= =====================================================
 
-Both suites print each run's ``MEASURE chain BER`` line and then the sum
-over the runs. A run without its BER line fails the target.
+Both suites print each run's ``MEASURE`` line and then the sum over the
+``chain`` runs. A ``chain`` run without its BER line fails the target.
 
 Cover points
 ------------
