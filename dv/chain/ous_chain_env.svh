@@ -22,6 +22,7 @@ class ous_chain_env;
   int fall_windows;
   int rise_windows;
   int window_errors;
+  int entering_beats;
   int first_checked;
   bit first_due;
 
@@ -44,6 +45,7 @@ class ous_chain_env;
     fall_windows = 0;
     rise_windows = 0;
     window_errors = 0;
+    entering_beats = 0;
     first_checked = 0;
     first_due = 1'b0;
     if ($bits(watch_vif.outputs) != WATCH_W)
@@ -115,14 +117,16 @@ class ous_chain_env;
 
   // Waits for a cycle in mid-sector with a beat of the front end on the
   // port and the detector ready, after at least `beats` beats of the
-  // sector; returns just after that cycle's rising edge
-  task wait_traffic(int beats, int limit, output bit found);
+  // sector and with at least `level` beats in the front end's FIFO;
+  // returns just after that cycle's rising edge
+  task wait_traffic(int beats, int level, int limit, output bit found);
     found = 1'b0;
     for (int n = 0; n < limit; n++) begin
       @(posedge watch_vif.clk);
       #(SETTLE);
-      if (fe.sb.beat_in_sector >= beats && watch_vif.fe_tvalid === 1'b1 &&
-          watch_vif.det_tready === 1'b1 && watch_vif.fe_tlast === 1'b0) begin
+      if (fe.sb.beat_in_sector >= beats && fe.sb.pck.level() >= level &&
+          watch_vif.fe_tvalid === 1'b1 && watch_vif.det_tready === 1'b1 &&
+          watch_vif.fe_tlast === 1'b0) begin
         found = 1'b1;
         return;
       end
@@ -171,7 +175,8 @@ class ous_chain_env;
 
   // The detector's reset alone, called just after a rising edge: rst_n
   // falls `fall` ns after that edge, `edges` rising edges sample it low,
-  // and it rises `rise` ns after the last of them
+  // and it rises `rise` ns after the last of them. Beats offered and taken
+  // at the edge that puts the logic in reset are counted.
   task det_reset(realtime fall, int edges, realtime rise);
     #(fall - SETTLE);
     det_resets++;
@@ -182,8 +187,12 @@ class ous_chain_env;
                      edges
                      ));
     drive_det_reset(1'b0);
-    repeat (edges - 1) @(posedge watch_vif.clk);
-    #(rise);
+    #(SETTLE);
+    if (watch_vif.fe_tvalid === 1'b1 && watch_vif.det_tready === 1'b1) entering_beats++;
+    if (edges > 1) begin
+      repeat (edges - 1) @(posedge watch_vif.clk);
+      #(rise);
+    end else #(rise - SETTLE);
     drive_det_reset(1'b1);
   endtask
 

@@ -161,6 +161,7 @@ module ous_chain_tb_top;
     env.drain();
     env.fe.finish_checks(1'b1);
     env.det_sb.final_check();
+    env.det_sb.print_cover(test_name);
     if (tests.checks == 0) ous_report::error("tb", "the test made no check of its own");
     if (env.det_sb.sectors_out == 0) ous_report::error("tb", "no sector came out of the detector");
     $display("STATS %s: %0d cycles, %0d front end sectors, %0d detector sectors, %0d bad",

@@ -214,7 +214,12 @@ class ous_chain_tests extends ous_tests;
   // One reset of the detector alone in mid-sector, with a beat on the port
   // and the detector taking it. A long one holds the front end's stream for
   // 200 to 400 cycles, several times the 64-beat FIFO at the sector's rate.
-  task reset_in_sector(int index, int kind);
+  // At OSR 2 the front end makes a beat every other cycle, so a beat at the
+  // edge after the fall needs a backlog. The detector's output is stalled
+  // until the front end's FIFO holds 2 beats, and the fall comes while the
+  // detector takes them back to back. The detector takes about 100 cycles
+  // to start again, so the FIFO is near 50 beats by then.
+  task reset_in_sector(int index, int kind, bit backlog);
     int beats;
     int edges;
     realtime fall;
@@ -225,12 +230,24 @@ class ous_chain_tests extends ous_tests;
       RESET_SHORT: edges = $urandom_range(6, 2);
       default: edges = $urandom_range(400, 200);
     endcase
-    beats = (kind == RESET_LONG) ? $urandom_range(200, 20) : $urandom_range(500, 20);
-    chain.wait_traffic(beats, 20000, found);
+    beats = (kind == RESET_LONG || backlog) ? $urandom_range(200, 20) : $urandom_range(500, 20);
+    chain.wait_traffic(beats, 1, 20000, found);
+    if (found && backlog) begin
+      chain.det_sink.stall(100000);
+      for (int n = 0; n < 1000 && env.sb.pck.level() < 2; n++) env.cycles(1);
+      chain.det_sink.stall(0);
+      expect_true(env.sb.pck.level() >= 2, $sformatf(
+                  "sector %0d: front end FIFO at %0d beats after the output stall",
+                  index,
+                  env.sb.pck.level()
+                  ));
+      chain.wait_traffic(beats, 2, 200, found);
+    end
     expect_true(found, $sformatf(
-                "sector %0d: no cycle after beat %0d with a beat on the port and the detector ready",
+                "sector %0d: no cycle after beat %0d with a beat on the port and the detector ready%s",
                 index,
-                beats
+                beats,
+                backlog ? " and a backlog" : ""
                 ));
     if (!found) return;
     fall = 0.1 * $urandom_range(29, 1);
@@ -241,13 +258,14 @@ class ous_chain_tests extends ous_tests;
   endtask
 
   // The detector reset alone, in every odd sector, while the front end runs
-  // on. Each run has a one-cycle pulse, a pulse of 2 to 6 cycles and a reset
-  // that overflows the front end's FIFO, and the rest of its resets are
-  // pulses of either kind.
+  // on. Each run has a one-cycle pulse on a backlog, a pulse of 2 to 6
+  // cycles and a reset that overflows the front end's FIFO, and the rest of
+  // its resets are pulses of either kind, half of them on a backlog.
   task t_det_reset_alone();
     bit [31:0] words[OUS_DET_PROF_WORDS];
     bit [31:0] valid;
     int kinds[$];
+    bit backlogs[$];
     int planned;
     real ber;
     if (profile_path == "") begin
@@ -261,8 +279,23 @@ class ous_chain_tests extends ous_tests;
       return;
     end
     kinds = {RESET_PULSE, RESET_SHORT, RESET_LONG};
-    while (kinds.size() < planned) kinds.push_back($urandom_range(RESET_SHORT, RESET_PULSE));
-    kinds.shuffle();
+    backlogs = {1'b1, 1'b0, 1'b0};
+    while (kinds.size() < planned) begin
+      kinds.push_back($urandom_range(RESET_SHORT, RESET_PULSE));
+      backlogs.push_back($urandom_range(1, 0));
+    end
+    for (int i = kinds.size() - 1; i > 0; i--) begin
+      int j;
+      int kind;
+      bit backlog;
+      j = $urandom_range(i, 0);
+      kind = kinds[i];
+      kinds[i] = kinds[j];
+      kinds[j] = kind;
+      backlog = backlogs[i];
+      backlogs[i] = backlogs[j];
+      backlogs[j] = backlog;
+    end
 
     setup_front_end();
     chain.load_profile(ZONE, words);
@@ -283,7 +316,7 @@ class ous_chain_tests extends ous_tests;
       env.sector_seed = 64'(seed_base()) * 64'd100000 + 64'(s) + 64'd1;
       fork
         env.channel_sector();
-        if (with_reset) reset_in_sector(s, kind);
+        if (with_reset) reset_in_sector(s, kind, backlogs[s/2]);
       join
       chain.drain();
       env.regs.read(OUS_REG_SYNC_INDEX, sync_index);
@@ -301,12 +334,13 @@ class ous_chain_tests extends ous_tests;
                     "sector %0d: OVERFLOW not set after a long detector reset", s));
         expect_true(info[OUS_SI_OVERFLOW] && info[OUS_SI_BAD] && fe_rx.bad, $sformatf(
                     "sector %0d: not closed bad with a drop after a long detector reset", s));
-      end else begin
+      end else if (!(with_reset && backlogs[s/2])) begin
         expect_true(!status[OUS_ST_OVERFLOW] && !info[OUS_SI_OVERFLOW], $sformatf(
                     "sector %0d: overflow without a long stall", s));
+      end
+      if (!info[OUS_SI_OVERFLOW])
         expect_equal(fe_rx.count(), info[OUS_SI_BAUDS_LSB+:16], $sformatf(
                      "sector %0d: bauds on the stream against SECTOR_INFO", s));
-      end
 
       // Detector: a cut sector closes bad, a whole one as the front end's
       if (with_reset) begin
@@ -337,6 +371,8 @@ class ous_chain_tests extends ous_tests;
     expect_equal(chain.first_checked, chain.det_resets + 1, "first sectors after a reset checked");
     $display("STATS %s: %0d detector resets, %0d fall and %0d rise windows checked, %0d with an output change",
              name, chain.det_resets, chain.fall_windows, chain.rise_windows, chain.window_errors);
+    $display("STATS %s: %0d beats taken at the edge entering reset, front end FIFO at most %0d beats",
+             name, chain.entering_beats, env.sb.pck.max_level);
     expect_true(chain.fall_windows > 0, "no fall window checked");
     expect_true(data_bits > 0, "no data bit counted");
     if (data_bits == 0) return;
