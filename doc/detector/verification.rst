@@ -250,7 +250,10 @@ sector while the front end's ``rst_n`` stays high. Its ``rst_n`` falls at a
 random point of a cycle in which a beat of the front end is on the port and
 the detector takes it. Each run has a pulse sampled by one edge, one
 sampled by 2 to 6 edges and one of 200 to 400 edges, which overflows the
-front end's FIFO, so that sector must close bad with OVERFLOW set. No
+front end's FIFO, so that sector must close bad with OVERFLOW set. The
+one-edge pulse falls while the detector takes a backlog of the front end
+back to back, after an output stall, so that a beat is also taken at the
+edge that puts the logic in reset, and that beat is lost. No
 output of either block may change from a fall or a rise of ``rst_n`` to the
 next rising edge, and the run prints how many such windows it checked and
 fails if it checked none. Both scoreboards check their streams across the
