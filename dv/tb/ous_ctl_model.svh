@@ -78,10 +78,12 @@ class ous_ctl_model;
   bit [31:0] cfg_ta_ctrl;
   bit [31:0] cfg_dropout_ctrl;
 
-  // APB access in progress; one whose setup fell in reset may wait
+  // APB access in progress. One that reached its access phase before or in
+  // reset completes after it as one in its access phase in the first cycle
+  // after reset would. Its wait count is not specified, so any is taken.
   int apb_cycles;
-  bit apb_setup_in_reset;
-  int apb_reset_waits;
+  bit apb_crossed_reset;
+  bit first_after_reset;
 
   // History of volatile registers, indexed by cycle. Every read is compared
   // with the value of its own cycle; events are applied from the cycle in
@@ -119,6 +121,8 @@ class ous_ctl_model;
   int zone_errors;
   int copies_done;
   int apb_transfers;
+  int apb_crossed;
+  int apb_crossed_waits;
   ous_apb_xfer_t last_xfer;
   bit last_xfer_valid;
 
@@ -132,6 +136,8 @@ class ous_ctl_model;
     zone_errors = 0;
     copies_done = 0;
     apb_transfers = 0;
+    apb_crossed = 0;
+    apb_crossed_waits = 0;
     snapshots = 0;
     foreach (first_reads[i]) begin
       first_reads[i] = 0;
@@ -176,8 +182,8 @@ class ous_ctl_model;
     open = 1'b0;
     gate_prev = 1'b0;
     apb_cycles = 0;
-    apb_setup_in_reset = 1'b0;
-    apb_reset_waits = 0;
+    apb_crossed_reset = 1'b0;
+    first_after_reset = 1'b0;
     late.delete();
     events.delete();
   endfunction
@@ -502,12 +508,12 @@ class ous_ctl_model;
       apb_cycles++;
       expect_ready = (apb_cycles >= ((is_zone && !s.pwrite && legal(s.paddr, 1'b0, 4'h0)) ? 2 : 1));
     end
-    if (apb_setup_in_reset && s.pready === 1'b0 && apb_reset_waits < 2) begin
-      apb_reset_waits++;
+    if (apb_crossed_reset && s.pready === 1'b0) begin
+      apb_crossed_waits++;
       apb_cycles = 0;
       return 1'b0;
     end
-    if (s.pready !== expect_ready)
+    if (s.pready !== expect_ready && !(apb_crossed_reset && s.pready === 1'b1))
       ous_report::error("apb", $sformatf(
                         "PREADY %b, model %b (%s 0x%03h, copy %0d, access cycle %0d)",
                         s.pready,
@@ -519,8 +525,8 @@ class ous_ctl_model;
                         ));
     if (s.pready !== 1'b1) return 1'b0;
     apb_cycles = 0;
-    apb_setup_in_reset = 1'b0;
-    apb_reset_waits = 0;
+    if (apb_crossed_reset) apb_crossed++;
+    apb_crossed_reset = 1'b0;
     apb_transfers++;
     is_legal = legal(s.paddr, s.pwrite, s.pstrb);
     last_xfer.write = s.pwrite;
@@ -585,6 +591,12 @@ class ous_ctl_model;
     apply_events();
     record(zone_sel);
     snapshot();
+
+    // PREADY comes from a register, so it is still low in the first cycle
+    // after reset
+    if (first_after_reset && s.pready === 1'b1)
+      ous_report::error("apb", "PREADY high in the first cycle after reset");
+    first_after_reset = 1'b0;
 
     // Interrupt, registered from the previous cycle
     if (now > 0) begin
@@ -699,7 +711,8 @@ class ous_ctl_model;
   // Cycle in reset: registers cleared, history recorded
   function void reset_cycle(const ref ous_cycle_t s, input bit check_outputs);
     reset();
-    apb_setup_in_reset = (s.psel === 1'b1);
+    apb_crossed_reset = (s.psel === 1'b1);
+    first_after_reset = 1'b1;
     record(s.zone_sel);
     if (check_outputs && s.pready === 1'b1) ous_report::error("apb", "PREADY high in reset");
     if (check_outputs && s.irq === 1'b1) ous_report::error("irq", "irq high in reset");

@@ -57,17 +57,24 @@ class ous_env;
     repeat (n) @(negedge sys_vif.clk);
   endtask
 
-  // Asserted just after a falling edge, so in the middle of a cycle
+  // rst_n falls just after a falling edge, in the middle of a cycle. The
+  // logic runs on through the next two rising edges and enters reset at the
+  // second, so a beat or an access can still complete at either.
   task reset_assert();
     @(negedge sys_vif.clk);
     #0.4;
     sys_vif.rst_n = 1'b0;
   endtask
 
+  // rst_n rises in the middle of a cycle. Returns at the second rising edge
+  // after it, at which the logic leaves reset, so the next step of every
+  // driver falls in the first cycle out of reset.
   task reset_release();
     @(negedge sys_vif.clk);
     #0.4;
     sys_vif.rst_n = 1'b1;
+    @(posedge sys_vif.clk);
+    @(posedge sys_vif.clk);
   endtask
 
   // Full reset; returns in the first cycle the logic runs again
@@ -75,6 +82,17 @@ class ous_env;
     reset_assert();
     cycles(length);
     reset_release();
+  endtask
+
+  // One-cycle reset from now, which must lie between two rising edges. Only
+  // the next edge samples rst_n low, so the logic is in reset for exactly one
+  // cycle. Returns as reset_release does.
+  task reset_pulse();
+    sys_vif.rst_n = 1'b0;
+    @(posedge sys_vif.clk);
+    @(negedge sys_vif.clk);
+    #0.4;
+    sys_vif.rst_n = 1'b1;
     @(posedge sys_vif.clk);
     @(posedge sys_vif.clk);
   endtask

@@ -19,7 +19,8 @@ class ous_scoreboard;
   ous_pck_model pck;
   ous_dp_model dp;
 
-  // Reset synchronizer as the specification describes it
+  // Reset synchronizer as the specification describes it: rst_n sampled at
+  // every rising edge, and the logic in reset while the second stage is low
   bit sync1;
   bit sync2;
   bit seen_reset;
@@ -122,8 +123,8 @@ class ous_scoreboard;
     cg_acq = new();
     nco = new();
     rx_now = new();
-    sync1 = 1'b0;
-    sync2 = 1'b0;
+    sync1 = 1'b1;
+    sync2 = 1'b1;
     seen_reset = 1'b0;
     in_reset = 1'b1;
     cycle = 0;
@@ -429,15 +430,13 @@ class ous_scoreboard;
       cycle++;
       ous_report::cycle = cycle;
       s = sample ();
-      if (!s.rst_n) seen_reset = 1'b1;
-      in_reset = !(sync2 && s.rst_n);
-      if (!s.rst_n) begin
-        sync1 = 1'b0;
-        sync2 = 1'b0;
-      end else begin
-        sync2 = sync1;
-        sync1 = 1'b1;
-      end
+      // The cycle that ends at this edge is in reset when the second stage
+      // was low through it. The two edges after a fall of rst_n still run,
+      // and a transfer offered at them completes.
+      in_reset = !sync2;
+      sync2 = sync1;
+      sync1 = s.rst_n;
+      if (in_reset) seen_reset = 1'b1;
       if (!seen_reset) continue;
       if (in_reset) reset_cycle(s);
       else begin

@@ -49,49 +49,149 @@ module ous_tb_top;
   string test_name = "regs";
   int unsigned seed = 1;
 
-  // Reset is released at time 0 and asserted by an edge after two clock
-  // edges. From a random register state the synchronized reset can start
-  // low, and then a fall of rst_n at time 0 makes no edge on it, so its
-  // flops would keep their random values until a clock edge. Two edges with
-  // rst_n high take the synchronizer high first, so the fall reaches every
-  // asynchronous reset as an edge.
-  // The bound checkers are off until then, as the state before the first
-  // reset is arbitrary.
-  localparam realtime RESET_FALL = 4.7;
+  // Reset starts released, and env.reset() makes its first fall after one
+  // rising edge. That edge takes the synchronizer high from any random
+  // state, so the logic enters reset at a fall of the synchronized reset,
+  // two rising edges after the fall of rst_n. The bound checkers stay off
+  // until then, as the state before the first reset is arbitrary.
   initial begin
     $assertoff(0, dut);
     sys.rst_n = 1'b1;
-    #(RESET_FALL);
-    sys.rst_n = 1'b0;
+    @(negedge sys.rst_n);
+    @(posedge clk);
+    @(posedge clk);
     #0.1;
     $asserton(0, dut);
   end
 
-  // Control outputs from the reset edge on, every 0.1 ns until rst_n rises,
-  // so that a flop that waits for a clock edge to reset is caught
-  int reset_edges = 0;
+  // Reset synchronizer as the specification gives it
+  logic reset_first;
+  logic reset_second;
+  always @(posedge clk) begin
+    reset_second <= reset_first;
+    reset_first  <= sys.rst_n;
+  end
+
+  // Control outputs from just after every edge at which the logic enters
+  // reset until the edge at which it leaves, every 0.1 ns, so that a flop
+  // that waits for a later edge to reset is caught. PREADY is checked for
+  // one cycle more, as it comes from a register.
+  int reset_entries = 0;
   int reset_samples = 0;
   initial begin
-    @(negedge sys.rst_n);
-    reset_edges++;
-    #0.1;
-    while (sys.rst_n !== 1'b1) begin
-      check_reset_outputs();
+    bit held;
+    bit resetting;
+    held = 1'b0;
+    forever begin
+      @(posedge clk);
       #0.1;
+      resetting = (reset_second === 1'b0);
+      if (resetting && !held) reset_entries++;
+      if (resetting || held)
+        for (int i = 0; i < 29; i++) begin
+          check_reset_outputs(!resetting);
+          if (i < 28) #0.1;
+        end
+      held = resetting;
     end
   end
 
-  function automatic void check_reset_outputs();
+  function automatic void check_reset_outputs(bit pready_only);
     string bad;
     bad = "";
     reset_samples++;
-    if (axis.tvalid !== 1'b0) bad = {bad, $sformatf(" TVALID %b", axis.tvalid)};
-    if (axis.tlast !== 1'b0) bad = {bad, $sformatf(" TLAST %b", axis.tlast)};
-    if (axis.tdest !== 4'h0) bad = {bad, $sformatf(" TDEST %h", axis.tdest)};
     if (apb.pready !== 1'b0) bad = {bad, $sformatf(" PREADY %b", apb.pready)};
-    if (apb.pslverr !== 1'b0) bad = {bad, $sformatf(" PSLVERR %b", apb.pslverr)};
-    if (sys.irq !== 1'b0) bad = {bad, $sformatf(" irq %b", sys.irq)};
-    if (bad != "") ous_report::error("reset", $sformatf("at %0.1f ns in reset:%s", $realtime, bad));
+    if (!pready_only) begin
+      if (axis.tvalid !== 1'b0) bad = {bad, $sformatf(" TVALID %b", axis.tvalid)};
+      if (axis.tlast !== 1'b0) bad = {bad, $sformatf(" TLAST %b", axis.tlast)};
+      if (axis.tdest !== 4'h0) bad = {bad, $sformatf(" TDEST %h", axis.tdest)};
+      if (apb.pslverr !== 1'b0) bad = {bad, $sformatf(" PSLVERR %b", apb.pslverr)};
+      if (sys.irq !== 1'b0) bad = {bad, $sformatf(" irq %b", sys.irq)};
+    end
+    if (bad != "")
+      ous_report::error("reset", $sformatf("at %0.1f ns %s:%s", $realtime,
+                        pready_only ? "in the first cycle after reset" : "in reset", bad));
+  endfunction
+
+  // Every fall of rst_n between rising edges: no port output may move until
+  // the next rising edge. The reference is the outputs as they settled after
+  // the last edge, so a change in the time step of the fall is caught too.
+  wire [121:0] port_outputs = {
+    axis.tvalid,
+    axis.tdata,
+    axis.tuser,
+    axis.tkeep,
+    axis.tlast,
+    axis.tdest,
+    apb.pready,
+    apb.prdata,
+    apb.pslverr,
+    sys.irq
+  };
+  logic [121:0] settled_outputs;
+  logic [121:0] fall_reference;
+  realtime settled_at = -1.0;
+  realtime fall_at = 0.0;
+  bit fall_window = 1'b0;
+  int fall_windows = 0;
+  int fall_moved = 0;
+  bit window_moved = 1'b0;
+
+  always @(posedge clk) begin
+    if (fall_window) begin
+      if (port_outputs !== fall_reference && !window_moved) begin
+        fall_moved++;
+        ous_report::error("reset", $sformatf(
+                          "outputs moved between the fall of rst_n at %0.2f ns and the next edge:%s",
+                          fall_at, output_diff(fall_reference, port_outputs)));
+      end
+      fall_window = 1'b0;
+    end
+    #0.05;
+    settled_outputs = port_outputs;
+    settled_at = $realtime;
+  end
+
+  always @(negedge sys.rst_n) begin
+    if (settled_at >= 0.0 && $realtime > settled_at && !fall_window) begin
+      fall_window = 1'b1;
+      fall_at = $realtime;
+      fall_reference = settled_outputs;
+      window_moved = 1'b0;
+      fall_windows++;
+    end
+  end
+
+  always @(port_outputs) begin
+    if (fall_window && port_outputs !== fall_reference) begin
+      if (!window_moved) fall_moved++;
+      window_moved = 1'b1;
+      ous_report::error("reset", $sformatf(
+                        "outputs moved at %0.2f ns, %0.2f ns after rst_n fell, before the next edge:%s",
+                        $realtime, $realtime - fall_at, output_diff(fall_reference, port_outputs)));
+    end
+  end
+
+  function automatic string output_diff(logic [121:0] was, logic [121:0] now);
+    string names[10];
+    int widths[10];
+    logic [121:0] mask;
+    logic [121:0] old_field;
+    logic [121:0] new_field;
+    string text;
+    int lsb;
+    names = '{"TVALID", "TDATA", "TUSER", "TKEEP", "TLAST", "TDEST", "PREADY", "PRDATA", "PSLVERR", "irq"};
+    widths = '{1, 64, 9, 8, 1, 4, 1, 32, 1, 1};
+    text = "";
+    lsb = 122;
+    foreach (names[i]) begin
+      lsb -= widths[i];
+      mask = (122'(1) << widths[i]) - 122'(1);
+      old_field = (was >> lsb) & mask;
+      new_field = (now >> lsb) & mask;
+      if (old_field !== new_field) text = {text, $sformatf(" %s %0h to %0h", names[i], old_field, new_field)};
+    end
+    return text;
   endfunction
 
   // Cycle watchdog
@@ -122,10 +222,13 @@ module ous_tb_top;
     $display("STATS %s: %0d cycles, %0d transfers, %0d sectors, %0d APB transfers, %0d test checks",
              test_name, env.sb.cycle, env.sb.transfers, env.sb.tlast_seen,
              env.sb.ctl.apb_transfers, tests.checks);
-    if (reset_edges == 0 || reset_samples == 0)
-      ous_report::error("tb", "no falling reset edge at the start of the run");
-    $display("STATS %s: reset from %0d edge(s), outputs checked at %0d points before release",
-             test_name, reset_edges, reset_samples);
+    if (reset_entries == 0 || reset_samples == 0)
+      ous_report::error("tb", "the logic never entered reset");
+    if (fall_windows == 0) ous_report::error("tb", "no fall of rst_n between clock edges was checked");
+    $display("STATS %s: %0d entries into reset, outputs checked at %0d points in reset, %0d accesses under way in reset completed after %0d wait cycles in all",
+             test_name, reset_entries, reset_samples, env.sb.ctl.apb_crossed, env.sb.ctl.apb_crossed_waits);
+    $display("STATS %s: %0d falls of rst_n between edges, outputs held until the next edge in %0d",
+             test_name, fall_windows, fall_windows - fall_moved);
     $display("STATS %s: %0d marks, %0d misses, %0d hold beats, %0d step clamps, %0d zone errors",
              test_name, env.sb.found_events, env.sb.miss_events, env.sb.hold_events,
              env.sb.sat_events, env.sb.ctl.zone_errors);
