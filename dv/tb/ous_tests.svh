@@ -1305,6 +1305,7 @@ class ous_tests;
     bit [31:0] info;
     bit [31:0] status;
     int n;
+    int crossed;
     readback_zone(0, STEP_200, 24);
     env.channel.data_bits = 512;
     env.sink.set_random(50, 10, 20, 60);
@@ -1354,7 +1355,133 @@ class ous_tests;
     env.drain();
     sector_report(info, status);
     expect_true(env.sb.rx.size() == n + 2 && env.sb.rx[n+1].count() > 0, "sector after reset");
+
+    // A read that waits on a staging copy when rst_n falls. The master is not
+    // reset, so the access phase runs on through the reset.
+    transparent_zone(1, STEP_200);
+    env.gate.set_zone(4'd1);
+    env.wait_copy_cycle(3);
+    crossed = env.sb.ctl.apb_crossed;
+    fork
+      env.regs.read(OUS_REG_SEQ_STATUS, seq);
+      begin
+        @(posedge env.apb.vif.penable);
+        env.cycles(3);
+        env.reset_assert();
+        expect_equal(env.apb.vif.pready, 0, "PREADY at the fall of rst_n during the copy");
+        @(env.apb.vif.mon_cb);
+        expect_equal(env.apb.vif.mon_cb.pready, 0, "PREADY before the first edge after the fall");
+        env.cycles(4);
+        env.reset_release();
+      end
+    join
+    expect_equal(env.sb.ctl.apb_crossed - crossed, 1, "reads under way in reset that completed");
+    expect_equal(seq[OUS_SEQ_ZONE_LSB+:4], 0, "staged zone read through the reset");
+    expect_equal(seq[OUS_SEQ_VALID], 0, "staged zone valid read through the reset");
+    expect_equal(seq[OUS_SEQ_STALE], 1, "staging stale read through the reset");
+    env.drain();
     count_check = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // One-cycle resets in the middle of sectors, under backpressure and with
+  // register reads beside them
+
+  // rst_n falls during the access phase of a read. A register read completes
+  // at the next edge, a zone-table read after its wait state at the edge
+  // that enters reset.
+  task pulse_in_access(bit [11:0] addr, ref int at_access);
+    bit [31:0] v;
+    fork
+      env.regs.read(addr, v);
+      begin
+        @(posedge env.apb.vif.penable);
+        #($urandom_range(1, 13) / 10.0);
+        if (env.apb.vif.psel === 1'b1 && env.apb.vif.penable === 1'b1) at_access++;
+        env.reset_pulse();
+      end
+    join
+  endtask
+
+  task pulse_in_sector(int pulse, int length, const ref bit [11:0] reads[$], ref int at_access);
+    bit [31:0] v;
+    longint stop;
+    env.cycles(1);
+    stop = env.sb.cycle + $urandom_range(20, length - 40);
+    while (env.sb.cycle < stop) begin
+      env.regs.read(reads[$urandom_range(reads.size() - 1)], v);
+      env.cycles($urandom_range(0, 3));
+    end
+    case (pulse % 3)
+      0: pulse_in_access(OUS_REG_STATUS, at_access);
+      1: pulse_in_access(reads[$urandom_range(7)], at_access);
+      default: begin
+        @(posedge env.sys_vif.clk);
+        #($urandom_range(2, 28) / 10.0);
+        env.reset_pulse();
+      end
+    endcase
+
+    // Set up in the first cycle out of reset
+    env.regs.read(OUS_REG_ID, v);
+    expect_equal(v, OUS_ID_VALUE, $sformatf("ID read in the first cycle after pulse %0d", pulse));
+  endtask
+
+  task t_reset_pulse();
+    bit [11:0] reads[$];
+    int at_access;
+    int length;
+    int n;
+    bit ok;
+    transparent_zone(0, STEP_125);
+
+    // Zone 3 is never committed, so its shadow words stay known across resets
+    for (int w = 0; w < 8; w++) begin
+      env.regs.write(ous_regs::zone_addr(3, w), $urandom());
+      reads.push_back(ous_regs::zone_addr(3, w));
+    end
+    reads = {reads, OUS_REG_ID, OUS_REG_STATUS, OUS_REG_SEQ_STATUS, OUS_REG_SECTOR_COUNT,
+             OUS_REG_ZONE_VALID, OUS_REG_NCO_STEP};
+    at_access = 0;
+    for (int pulse = 0; pulse < 6; pulse++) begin
+      env.sink.set_random($urandom_range(40, 90), 10, 5, 40);
+      n = env.sb.rx.size();
+      queue_random(110, 0);
+      env.gate.pulse(100);
+      env.drain();
+      expect_true(env.sb.rx.size() == n + 1 && !env.sb.rx[n].bad && env.sb.rx[n].count() > 0,
+                  $sformatf("whole sector before pulse %0d", pulse));
+
+      // The sector in flight is dropped without TLAST. The gate is still high
+      // when reset ends, which opens a zone-error sector.
+      n = env.sb.rx.size();
+      length = $urandom_range(90, 160);
+      queue_random(length + 8, 0);
+      fork
+        env.gate.pulse(length);
+        pulse_in_sector(pulse, length, reads, at_access);
+      join
+      env.drain();
+      expect_true(env.sb.rx.size() == n + 1 && env.sb.rx[n].bad && env.sb.rx[n].count() == 0,
+                  $sformatf("pulse %0d: %0d sectors received, expected one empty zone-error sector",
+                            pulse, env.sb.rx.size() - n));
+
+      // Every zone is invalid after reset, and a commit makes zone 0 live
+      // again from the words the table kept
+      env.regs.write(OUS_REG_STATUS, 32'(1) << OUS_ST_COPY_DONE);
+      env.regs.commit(0);
+      env.regs.wait_copy_done(ok);
+      env.regs.wait_staged(0, ok);
+      report_only();
+    end
+
+    n = env.sb.rx.size();
+    queue_random(110, 0);
+    env.gate.pulse(100);
+    env.drain();
+    expect_true(env.sb.rx.size() == n + 1 && !env.sb.rx[n].bad && env.sb.rx[n].count() > 0,
+                "whole sector after the last pulse");
+    expect_true(at_access >= 2, $sformatf("%0d pulses fell in an access phase", at_access));
   endtask
 
   // Random initial state, then reset and ordinary traffic
@@ -1607,6 +1734,7 @@ class ous_tests;
       "close_hole": t_close_hole();
       "status_timing": t_status_timing();
       "reset_mid": t_reset_mid();
+      "reset_pulse": t_reset_pulse();
       "random_init": t_random_init();
       "phase_clamp": t_phase_clamp();
       "loop_latency": t_loop_latency();
