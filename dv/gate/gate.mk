@@ -17,6 +17,8 @@ GATE_FILES_ous_1r := $(GATE_DIR)/gate_tb.f
 GATE_FILES_ous_2r := $(GATE_DIR)/gate_tb_2r.f
 GATE_RESET_FILES_ous_1r := $(GATE_DIR)/gate_reset.f
 GATE_RESET_FILES_ous_2r := $(GATE_DIR)/gate_reset_2r.f
+GATE_RESET_RTL_FILES_ous_1r := $(GATE_DIR)/gate_reset_rtl.f
+GATE_RESET_RTL_FILES_ous_2r := $(GATE_DIR)/gate_reset_rtl_2r.f
 
 gate_netlist = $(BUILD)/synth/$(1)/$(1).v
 
@@ -77,3 +79,16 @@ gate: $(foreach top,$(GATE_TOPS),$(call gate_netlist,$(top)))
 	  fail=$$(( fail + missing )); \
 	  echo "$$pass passed, $$fail failed"; \
 	  [ $$fail -eq 0 ]
+
+# The reset bench on the RTL of each top, which needs no netlist
+.PHONY: gate-reset-rtl
+
+gate-reset-rtl:
+	@mkdir -p $(GATE_BUILD)/rtl
+	@( $(foreach top,$(GATE_TOPS),bash -c "$$GATE_ONE_SCRIPT" gate_one $(top) reset_known $(GATE_RESET_SEED) \
+	     $(GATE_BUILD)/rtl/$(top)-reset_known.log \
+	     $(call sim_run,$(GATE_RESET_RTL_FILES_$(top)),ous_gate_reset_tb,$(GATE_RESET_SEED),+SEED=$(GATE_RESET_SEED));) \
+	) | tee $(GATE_BUILD)/rtl/verdicts.txt
+	@pass=$$(grep -c '^PASS' $(GATE_BUILD)/rtl/verdicts.txt); \
+	  echo "$$pass passed, $$(( $(words $(GATE_TOPS)) - pass )) failed"; \
+	  [ $$pass -eq $(words $(GATE_TOPS)) ]

@@ -6,7 +6,9 @@ module ous_gate_reset_tb;
   localparam int UNKNOWN_CYCLES = 4;
   localparam int RESET_CYCLES = 8;
   localparam int RUN_CYCLES = 200;
-  localparam int APB_WAIT_LIMIT = 16;
+  // The staging copy that starts after reset holds the first read for its
+  // 33 cycles
+  localparam int APB_WAIT_LIMIT = 40;
 
   logic        clk = 1'b0;
   logic        rst_n;
@@ -95,13 +97,14 @@ module ous_gate_reset_tb;
   int samples = 0;
   bit watching = 1'b0;
   bit in_reset = 1'b0;
+  bit after_reset = 1'b0;
 
   task automatic fail(string what);
     errors++;
     if (errors <= 10) $display("ERROR [reset] %0.1f ns: %s", $realtime, what);
   endtask
 
-  // Control outputs at every falling edge, once reset has been applied
+  // Control outputs at every falling edge, once the logic has entered reset
   always @(negedge clk) begin
     if (watching) begin
       samples++;
@@ -126,6 +129,8 @@ module ous_gate_reset_tb;
              apb_pready,
              irq
              ));
+      if (after_reset && apb_pready !== 1'b0)
+        fail($sformatf("PREADY %b in the first cycle after reset", apb_pready));
     end
   end
 
@@ -149,24 +154,31 @@ module ous_gate_reset_tb;
     apb_pprot = '0;
     axis_tready = 1'b1;
 
-    // Unknown reset, then reset asserted between clock edges
+    // Unknown reset, then a fall between clock edges. The logic enters reset
+    // at the second rising edge after it.
     repeat (UNKNOWN_CYCLES) @(posedge clk);
     #0.7 rst_n = 1'b0;
-    @(negedge clk);
+    @(posedge clk);
+    @(posedge clk);
     in_reset = 1'b1;
     watching = 1'b1;
     repeat (RESET_CYCLES) @(negedge clk);
 
-    // Release, and an ID read set up in the first cycle after it
+    // Release between edges; the logic leaves reset at the second rising
+    // edge after it. PREADY is still low in the next cycle, in which the ID
+    // read is set up.
     #0.2;
-    in_reset = 1'b0;
     rst_n = 1'b1;
     @(posedge clk);
+    @(posedge clk);
     #0.2;
-    apb_psel  = 1'b1;
+    in_reset = 1'b0;
+    after_reset = 1'b1;
+    apb_psel = 1'b1;
     apb_paddr = OUS_REG_ID;
     @(posedge clk);
     #0.2;
+    after_reset = 1'b0;
     apb_penable = 1'b1;
     waited = 0;
     do begin
