@@ -85,12 +85,29 @@ properties that the proofs below establish: the coast invariant of the NCO
 (``ous_nco_coast_chk``), the zone banks and staging of ``ous_ctl``
 (``ous_ctl_stage_chk``) and the output FIFO (``ous_pck_fifo_chk``).
 
-Each run starts with the reset released and asserts it by an edge after
-two clock edges, with the checkers off until then. From a random register
-state the synchronized reset may start low, and a fall of ``rst_n`` at time
-0 then gives it no edge. From the edge on, TVALID, TLAST, PREADY, PSLVERR
-and ``irq`` are checked every 0.1 ns until ``rst_n`` rises, and then at
-every clock while the logic is in reset.
+Each run starts with ``rst_n`` high and lets it fall after one rising
+edge, which takes the synchronizer high from any random state. The
+checkers stay off until the logic enters reset two rising edges later. The
+top of the testbench follows the synchronizer of the interface
+specification and checks TVALID, TLAST, TDEST, PREADY, PSLVERR and ``irq``
+every 0.1 ns from just after each edge at which the logic enters reset
+until the edge at which it leaves, and PREADY through one cycle more. The
+scoreboard runs the models through the two edges after a fall of
+``rst_n``, so a beat or an access that completes at them is compared as
+any other.
+
+On every fall of ``rst_n`` between clock edges the testbench also checks
+that no port output (the stream, PREADY, PRDATA, PSLVERR and ``irq``)
+changes before the next rising edge, and fails a change in that window.
+Each run prints how many such falls it checked, and a run with none fails.
+
+An APB access that reaches its access phase before or during reset waits
+through it, as the master is not reset, and then completes as one in its
+access phase in the first cycle after reset would. The interface
+specification gives no wait count for that beyond PREADY low in the first
+cycle after reset, so the register model takes any wait from the second
+cycle on. It compares a read with the registers as reset left them and
+applies a write after reset.
 
 Readback sectors place the ideal instant of bit 0 (its cell boundary plus
 the equalizer delay) on an NCO instant, which the datapath model predicts
@@ -116,7 +133,7 @@ Test suites
 ==================== ============================== =================================================
 make target          what runs                      checks
 ==================== ============================== =================================================
-``test-top``         51 top-level runs of ous_1r    every stream beat, TDEST included, register
+``test-top``         52 top-level runs of ous_1r    every stream beat, TDEST included, register
                      on fixed seeds, two of them    read and status bit against the models, with
                                                     the bound checkers on
                      from a random register state
@@ -131,11 +148,11 @@ make target          what runs                      checks
                                                     against an independent model
 ``test-pck``         22 unit runs of ous_pck        every stream beat and event against an
                                                     independent model
-``test-top-2r``      36 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
-                     its own 14 tests, 21 ous_1r
+``test-top-2r``      37 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
+                     its own 14 tests, 22 ous_1r
                      tests and one run from a
                      random register state
-``test-top-2r-full`` 55 runs of ous_2r: those of    as above (not in CI)
+``test-top-2r-full`` 56 runs of ous_2r: those of    as above (not in CI)
                      ``test-top-2r`` and the
                      ous_1r tests other than the
                      LMS and acquisition tests,
@@ -258,9 +275,10 @@ checks, and every net starts unknown. Each top runs:
   random sectors with reader offsets, amplitudes and joint taps of their
   own and random backpressure;
 - a reset bench (dv/gate/ous_gate_reset_tb.sv) that holds every input known
-  and ``rst_n`` unknown for four cycles, asserts reset for eight, releases
-  it, starts an ID read in the first cycle after release, and then idles
-  for 200 cycles. On ``ous_2r`` (``OUS_GATE_2R``) the second reader gets
+  and ``rst_n`` unknown for four cycles, lets it fall between edges, holds
+  it low for eight cycles after the logic enters reset, releases it, starts
+  an ID read in the first cycle after the logic leaves reset, and then
+  idles for 200 cycles. On ``ous_2r`` (``OUS_GATE_2R``) the second reader gets
   the inverted samples of the first.
 
 The bound checkers read the RTL's internal signals, so the gate file lists
@@ -269,10 +287,12 @@ testbench sees only the ports of the top. Its ``$assertoff`` and
 ``$asserton`` on the DUT find no assertion in the netlist, and its own
 checks of unknown values (TVALID always, the beat while TVALID is high,
 PREADY and ``irq`` in reset, PRDATA on a read) apply as they do on the RTL.
-The reset bench checks at every falling clock edge from the first cycle of
-reset that TVALID, TLAST, TKEEP, PREADY, PSLVERR and ``irq`` are known,
-that TVALID, TLAST, PREADY and ``irq`` are low while ``rst_n`` is low, and
-that the ID read returns the ID value without PSLVERR.
+The reset bench checks at every falling clock edge from the edge at which
+the logic enters reset that TVALID, TLAST, TKEEP, PREADY, PSLVERR and
+``irq`` are known, that TVALID, TLAST, PREADY and ``irq`` are low until the
+logic leaves reset and PREADY for one cycle more, and that the ID read
+returns the ID value without PSLVERR. ``make gate-reset-rtl`` runs the
+same bench on the RTL of each top.
 
 A run passes only if the simulator exits with 0 and prints the run's PASS
 line and no ERROR or FAIL line. A netlist without its top module, or a
@@ -331,10 +351,16 @@ tdest_zones    sectors in three zones back to back, zone-error rises with other
                zones, and select changes under the gate, first behind a stalled
                stream so that closes of several zones wait, then with the stream
                moving; every sector's TDEST against the zone driven at its rise
-reset_mid      reset alone in mid-traffic, then an APB access and a read gate in
-               the first cycle after reset
+reset_mid      reset alone in mid-traffic with a beat held on the stream, then an
+               APB access and a read gate in the first cycle after reset, then a
+               reset during a read that waits on a staging copy
+reset_pulse    six one-cycle resets in the middle of sectors under random
+               backpressure, two of them during a register read and two during a
+               zone-table read; each drops its sector without TLAST, opens a
+               zone-error sector and is followed by an exact sector, with an ID
+               read in the first cycle after it
 random_init    a start from a random register state, control outputs checked from
-               the reset edge
+               the edge at which the logic enters reset
 status_timing  every register with an internal event read back to back around
                its update, with the reads shifted a cycle against the events,
                until each was read in the cycle before and in the first cycle of
@@ -546,7 +572,7 @@ The ous_1r tests that ``test-top-2r`` runs on ``ous_2r`` are ``regs``,
 interpolator output to NCO), ``hold``, ``random``, ``reset_mid``,
 ``acq_timing``, ``nco_steps``, ``nco_handoff``, ``nco_freq_limit``,
 ``acq_hold``, ``acq_latency``, ``acq_half``, ``acq_asperity``,
-``lms_regs``, ``cover_zones`` and ``random_init``. ``test-top-2r-full`` adds
+``lms_regs``, ``reset_pulse``, ``cover_zones`` and ``random_init``. ``test-top-2r-full`` adds
 the rest.
 
 Acquisition unit bench
