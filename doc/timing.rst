@@ -277,13 +277,25 @@ Both tops use the same 3.0 ns clock and port delays as synthesis. The
 constraints give every port a minimum and a maximum delay: a fifth of the
 cycle (600 ps) on either side of the block for the neighbour's logic, and
 50 ps as the earliest a neighbour's register can change its output. The
-reset input is a false path into its synchronizer.
+reset input ``rst_n`` reaches nothing but the data pin of the reset
+synchronizer's first stage, an asynchronous input that the synchronizer is
+there to take, so the path from it is false.
 
 Until placement the synchronized reset reaches every register on one
 unbuffered net, so ``syn/ous.sdc`` times data pins only there. Once the
-placer has buffered the net, ``pnr/time_resets.tcl`` puts the recovery and
-removal checks back at the start of clock tree synthesis, and every later
-step, the sign-off included, times them.
+placer has buffered the net, ``pnr/time_resets.tcl`` times the synchronized
+reset from the start of clock tree synthesis, and every later step, the
+sign-off included, times it the same way:
+
+- its release, by the recovery and removal checks at every register's
+  asynchronous pin;
+- its assertion, from the synchronizer through the registers' clear and
+  preset arcs (``sta_preset_clear_arcs_enabled``) to every output port,
+  against the ports' output delays, because that is when a neighbour that
+  is not reset with the block sees the reset.
+
+An assertion that reaches a register's data pin is not timed, because that
+register is in reset itself or holds no control state.
 
 Hold is the tight side, at the fast corner. The clock tree takes about
 250 ps to reach a register there (400 ps at the slow corner), against 50 ps

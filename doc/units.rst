@@ -270,3 +270,10 @@ Wrappers
 with a one-cycle read) and ``ous_ram_1r1w`` (one read and one write port, one
 cycle read). Under the define ``OUS_MACROS`` the RAM wrappers map onto the
 ASAP7 fake macros; otherwise they are arrays of flops.
+
+Both stages of ``ous_rst_sync`` sample the port's ``rst_n`` on the rising
+edge of ``clk``, and have no reset of their own. The synchronized reset
+therefore falls just after the second rising edge after ``rst_n`` falls, and
+rises just after the second rising edge after ``rst_n`` rises. The units'
+registers take it on their asynchronous reset pins, so they too enter and
+leave reset only just after a clock edge.

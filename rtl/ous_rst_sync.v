@@ -1,21 +1,19 @@
-// Reset synchronizer, asserted asynchronously and released on the second clock edge
+// Reset synchronizer. Both stages sample rst_n on the rising edge of clk, on
+// its fall as on its rise, so the synchronized reset falls and rises just
+// after the second rising edge after rst_n does, and never between edges.
 module ous_rst_sync (
     input  wire clk,
     input  wire rst_n,
     output wire rst_sync_n
 );
 
+  // The two stages are the reset of the block, so they have no reset of their own
   reg rst_meta;
   reg rst_hold;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rst_meta <= 1'b0;
-      rst_hold <= 1'b0;
-    end else begin
-      rst_meta <= 1'b1;
-      rst_hold <= rst_meta;
-    end
+  always @(posedge clk) begin
+    rst_meta <= rst_n;
+    rst_hold <= rst_meta;
   end
 
   assign rst_sync_n = rst_hold;

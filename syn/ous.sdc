@@ -26,13 +26,16 @@ set_input_delay -min $in_min -clock clk $inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
-# The reset is released through the synchronizer, so only its removal at
-# the first flop matters and the asynchronous assertion is not timed.
+# The rst_n port reaches nothing but the data pin of the reset
+# synchronizer's first stage. It may come from logic that is not on clk,
+# an asynchronous input that the synchronizer is there to take, so the path
+# is not timed.
 set_false_path -from [get_ports rst_n]
 
 # Until placement the synchronized reset reaches every register on one
-# unbuffered net, so only data pins are timed there. The layout flow puts
-# the recovery and removal checks back once the net is buffered
+# unbuffered net, so only data pins are timed there. Once the net is
+# buffered the layout flow puts back the recovery and removal checks, and
+# times the reset's assertion through the registers to the output ports
 # (pnr/time_resets.tcl).
 set reset_pins [all_registers -async_pins]
 set_false_path -to $reset_pins

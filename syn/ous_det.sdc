@@ -27,8 +27,10 @@ set_input_delay -min $in_min -clock clk $inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
-# The reset is released through the synchronizer, so only its removal at
-# the first flop matters and the asynchronous assertion is not timed.
+# The rst_n port reaches nothing but the data pin of the reset
+# synchronizer's first stage. It may come from logic that is not on clk,
+# an asynchronous input that the synchronizer is there to take, so the path
+# is not timed.
 set_false_path -from [get_ports rst_n]
 
 # Until placement the synchronized reset reaches every register on one

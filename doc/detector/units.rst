@@ -6,7 +6,9 @@ the control unit ``ous_det_ctl``, six engines ``ous_det_eng`` and the
 output unit ``ous_det_out``, with the reset synchronizer ``ous_rst_sync``
 in front of them. Every unit takes ``clk`` and the synchronized active-low
 reset ``rst_n`` and registers its outputs, except where a table marks a
-signal as combinational. This page lists what passes between the units and
+signal as combinational. Both stages of the synchronizer sample the port's
+``rst_n`` on the rising edge of ``clk``, so the units enter and leave reset
+just after a clock edge. This page lists what passes between the units and
 when. Formats are those of the datapath specification, and per-engine buses
 put engine ``e`` in bits ``[W*e+W-1:W*e]``.
 
