@@ -134,7 +134,9 @@ moving any result of the unit by a cycle:
   parallel-prefix add.
 - The offset term of the second reader's demodulator angle missed by
   56 ps. ``(o_r R) >>> 6`` is now registered like the lane multiples of
-  ``R``, so both are taken from the fields of cycle ``s + 5``.
+  ``R``, so both are taken from the fields of cycle ``s + 5``. The clamp
+  of ``o_r`` to [-128, 128] in ``ous_core`` stands in front of the product
+  in that cycle.
 - The lag products of S5 and the block sums of S4 missed by 30 to 40 ps.
   S5 now registers the eight products alone, and S6 adds them into ``D``
   in carry-save form with one parallel-prefix add. The block sum of S4,

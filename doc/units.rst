@@ -10,8 +10,10 @@ units and when. Formats are those of the datapath specification.
 An output is named after the unit that drives it (``fe_``, ``fse_``,
 ``acq_``, ``lad_``, ``itp_``, ``jeq_``, ``tl_``, ``sm_``, ``pck_``, ``ctl_``). Zone
 and global fields reach a unit as ``cfg_`` inputs straight from the staging
-registers; the unit captures them on its own start beat. Multi-lane buses put lane or
-slot ``i`` in bits ``[W*i+W-1:W*i]``.
+registers; the unit captures them on its own start beat. The reader offsets
+of zone word OFFSET are the one exception: ``ous_core`` clamps them to
+[-128, 128] in the same cycle, once for ``ous_itp`` and ``ous_acq``.
+Multi-lane buses put lane or slot ``i`` in bits ``[W*i+W-1:W*i]``.
 
 Beat bus
 --------
@@ -112,7 +114,7 @@ cfg_acq_mode        in  32      zone word ACQ_MODE (BYPASS)
 cfg_acq_win         in  32      zone word ACQ_WIN
 cfg_acq_limit       in  32      zone word ACQ_LIMIT
 cfg_acq_ref         in  32      zone word ACQ_REF
-cfg_offset          in  9R      reader offsets (READERS = 2)
+cfg_offset          in  9R      reader offsets, clamped (READERS = 2)
 cfg_jeq             in  160     zone words JEQ_TAP (READERS = 2)
 itp_start_phase     in  25      P_s from ous_itp
 acq_handoff         out 1       to ous_itp, for NCO beat t in cycle t+26
@@ -129,9 +131,10 @@ acq_rb_mag          out 32      ACQ_MAG layout
 =================== === ======= =========================================
 
 The unit reads its zone fields in cycles s+6 to s+22 of a sector that
-starts with beat s, stage by stage, and relies on the capture lock of
-``ous_ctl`` to keep ``cfg_*`` steady over that span. Its results for NCO
-beat t are on ``acq_*`` in cycle t+26.
+starts with beat s (from s+5 with two readers, which take RSTEP and OFFSET
+a cycle earlier for the offset angles), stage by stage, and relies on the
+capture lock of ``ous_ctl`` to keep ``cfg_*`` steady over that span. Its
+results for NCO beat t are on ``acq_*`` in cycle t+26.
 
 ous_lad
 -------
@@ -150,7 +153,8 @@ lad_data            in  80R     equalizer output per reader
 lad_sf, lad_hold    in  4, 1
 cfg_step            in  24      zone STEP
 cfg_acq_mode        in  32      zone word ACQ_MODE
-cfg_offset          in  9R      reader offsets, applied when READERS = 2
+cfg_offset          in  9R      reader offsets, clamped, applied when
+                                READERS = 2
 tl_loop_valid       in  1       loop result of NCO beat t in cycle t+35
 tl_loop_adj         in  26      A
 tl_loop_dstep       in  16      dS

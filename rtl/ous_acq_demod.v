@@ -132,7 +132,8 @@ module ous_acq_demod #(
         // U_r = (o_r R) >>> 6, taken off the lane multiples of R, and the
         // positions modulo four bauds kept a beat ahead as for reader 0.
         // U_r is registered like the multiples, so both come from the fields
-        // of cycle s + 5.
+        // of cycle s + 5. The core clamps o_r to [-128, 128] in that cycle,
+        // as it does for the interpolator.
         wire signed [OUS_ZF_OFS_W-1:0] offset = cfg_offset[OUS_ZF_OFS_W*reader+:OUS_ZF_OFS_W];
         /* verilator lint_off UNUSEDSIGNAL */
         // The angle needs the offset modulo four bauds only

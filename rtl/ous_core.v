@@ -6,7 +6,8 @@
 // output ahead of the look-ahead delay and hands its result to the NCO with
 // the delayed beats. The zone fields reach every unit from the staging
 // registers of ous_ctl, and each unit captures them on its own sector-start
-// beat.
+// beat. The reader offsets are clamped here, once for the interpolator and
+// acquisition.
 module ous_core #(
     parameter integer READERS = 1
 ) (
@@ -43,6 +44,9 @@ module ous_core #(
   localparam integer LMS_POS_W = (READERS == 2) ? OUS_LANE_W + 1 : OUS_LANE_W;
   localparam integer SLOT_POS_W = OUS_LANE_W + 1 + OUS_MU_W;
   localparam integer POS_DELAY = OUS_LAT_JEQ + OUS_LAT_TL;
+  localparam [31:0] OFS_FULL = OUS_OFS_MAX;
+  localparam [OUS_ZF_OFS_W-1:0] OFS_HIGH = OFS_FULL[OUS_ZF_OFS_W-1:0];
+  localparam [OUS_ZF_OFS_W-1:0] OFS_LOW = ~OFS_HIGH + 1'b1;
 
   // Reset release
   wire core_rst_n;
@@ -248,7 +252,13 @@ module ous_core #(
           .fse_end       (fse_end[reader])
       );
 
-      assign zone_offsets[OUS_ZF_OFS_W*reader+:OUS_ZF_OFS_W] = zone_offset[16*reader+:OUS_ZF_OFS_W];
+      // Reader offset clamped to [-128, 128], in the cycle of the field
+      wire [OUS_ZF_OFS_W-1:0] ofs_field = zone_offset[16*reader+:OUS_ZF_OFS_W];
+      wire ofs_below = ofs_field[OUS_ZF_OFS_W-1] && (ofs_field < OFS_LOW);
+      wire ofs_above = !ofs_field[OUS_ZF_OFS_W-1] && (ofs_field > OFS_HIGH);
+
+      assign zone_offsets[OUS_ZF_OFS_W*reader+:OUS_ZF_OFS_W] = ofs_below ? OFS_LOW :
+          ofs_above ? OFS_HIGH : ofs_field;
     end
   endgenerate
 

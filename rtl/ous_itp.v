@@ -1,7 +1,8 @@
 // NCO and interpolators. The NCO finds the baud instants of the beat that is
 // on lad_* in the same cycle, and the Farrow banks interpolate that beat one
 // cycle later, once the first samples of the next beat have arrived. With two
-// readers each bank shifts the instants by its reader's offset.
+// readers each bank shifts the instants by its reader's offset, which the
+// core has clamped.
 // Slots of NCO beat t leave in cycle t+4, and a loop result on tl_loop_* or
 // an acquisition hand-off on acq_* is registered and steers the NCO in the
 // following cycle.
@@ -60,9 +61,6 @@ module ous_itp #(
   localparam integer SLOT_POS_W = POS_W + OUS_MU_W;
   localparam integer POS_STAGES = 3;
   localparam [POS_W-1:0] POS_SHIFT = 2;
-  localparam [31:0] OFS_FULL = OUS_OFS_MAX;
-  localparam [OUS_ZF_OFS_W-1:0] OFS_HIGH = OFS_FULL[OUS_ZF_OFS_W-1:0];
-  localparam [OUS_ZF_OFS_W-1:0] OFS_LOW = ~OFS_HIGH + 1'b1;
 
   input wire clk;
   input wire rst_n;
@@ -73,7 +71,7 @@ module ous_itp #(
   input wire [OUS_ZF_FLIM_FIELD_W-1:0] cfg_freq_lim;
   input wire [31:0] cfg_acq_mode;
   /* verilator lint_off UNUSEDSIGNAL */
-  // A single reader has no offset
+  // A single reader has no offset. Each offset is within [-128, 128].
   input wire [READERS*OUS_ZF_OFS_W-1:0] cfg_offset;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire tl_loop_valid;
@@ -193,9 +191,6 @@ module ous_itp #(
 
       if (READERS > 1) begin : g_offset
         wire start = lad_sf[OUS_SF_START] & ~lad_sf[OUS_SF_ZERR];
-        wire [OUS_ZF_OFS_W-1:0] field = cfg_offset[reader*OUS_ZF_OFS_W+:OUS_ZF_OFS_W];
-        wire below = field[OUS_ZF_OFS_W-1] && (field < OFS_LOW);
-        wire above = !field[OUS_ZF_OFS_W-1] && (field > OFS_HIGH);
         reg [OUS_ZF_OFS_W-1:0] offset_q;
 
         // Taken with the start beat on lad_*, which the banks reach a cycle later
@@ -203,7 +198,7 @@ module ous_itp #(
           if (!rst_n) begin
             offset_q <= {OUS_ZF_OFS_W{1'b0}};
           end else if (start) begin
-            offset_q <= below ? OFS_LOW : above ? OFS_HIGH : field;
+            offset_q <= cfg_offset[reader*OUS_ZF_OFS_W+:OUS_ZF_OFS_W];
           end
         end
 

@@ -121,13 +121,15 @@ Two readers
 -----------
 
 With ``READERS = 2`` the demodulator turns each reader by its own angle,
-which is the lane position minus ``(o_r R) >>> 6``, and the block stage
-combines the group sums of both readers through ``H_r``, the joint taps'
-response at a quarter turn per baud. The combination is linear, so doing it
-on group sums gives the same block phasors as doing it on block sums. The
-joint taps have 8 fractional bits, so the combined sums are shifted by
-``lb + 12`` where one reader's are shifted by ``lb + 4``. A unit main tap
-on one reader therefore gives that reader's phasors bit for bit.
+which is the lane position minus ``(o_r R) >>> 6`` with the offset ``o_r``
+clamped to [-128, 128] (``ous_core`` clamps it, as for the interpolator),
+and the block stage combines the group sums of both readers through ``H_r``,
+the joint taps' response at a quarter turn per baud. The combination is
+linear, so doing it on group sums gives the same block phasors as doing it
+on block sums. The joint taps have 8 fractional bits, so the combined sums
+are shifted by ``lb + 12`` where one reader's are shifted by ``lb + 4``. A
+unit main tap on one reader therefore gives that reader's phasors bit for
+bit.
 
 The combination is a stage of its own (J, cycle ``b + 10``) in the module
 ``ous_acq_joint``, which ``ous_acq_block`` instantiates only with two

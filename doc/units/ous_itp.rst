@@ -226,11 +226,13 @@ Reader offsets
 
 With ``READERS = 2`` each bank has ``OFFSET = 1`` and applies its reader's
 offset from zone word OFFSET, following the datapath specification (reader
-offsets). ``ous_itp`` clamps each offset to [-128, 128] and captures it when
-a start beat without zone error is on ``lad_sf``, which is the cycle before
-the banks interpolate that beat. The NCO, the lane decoder, the slot lanes,
-the phases and the indexes are shared, so both banks fire the same lanes and
-deliver the same count every beat.
+offsets). The offsets reach ``cfg_offset`` already clamped to [-128, 128] by
+``ous_core``, which clamps them once for the interpolator and acquisition.
+``ous_itp`` captures them when a start beat without zone error is on
+``lad_sf``, which is the cycle before the banks interpolate that beat. The
+NCO, the lane decoder, the slot lanes, the phases and the indexes are
+shared, so both banks fire the same lanes and deliver the same count every
+beat.
 
 The offset ``o`` splits into an integer part ``I = o >>> 6`` and a fraction
 ``F = o & 63``. The bank works in the same cycle as before and adds two
