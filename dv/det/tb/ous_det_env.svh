@@ -31,7 +31,9 @@ class ous_det_env;
     repeat (n) @(negedge sys_vif.clk);
   endtask
 
-  // Asserted and released just after a falling edge, in the middle of a cycle
+  // rst_n falls and rises just after a falling edge, in the middle of a
+  // cycle. The logic enters reset at the second rising edge after the fall,
+  // and the ports keep running until then.
   task reset_assert();
     @(negedge sys_vif.clk);
     #0.4;
@@ -44,12 +46,12 @@ class ous_det_env;
     sys_vif.rst_n = 1'b1;
   endtask
 
-  // Returns just after the falling edge that starts the first cycle after
-  // the synchronized reset rises: the second rising edge after rst_n rises
-  // ends the reset, and that cycle follows it.
-  task reset(int length = 4);
+  // rst_n low across `edges_low` rising edges. Returns just after the
+  // falling edge that starts the first cycle after the logic leaves reset,
+  // at the second rising edge after rst_n rises.
+  task reset(int edges_low = 5);
     reset_assert();
-    cycles(length);
+    cycles(edges_low - 1);
     reset_release();
     @(posedge sys_vif.clk);
     @(posedge sys_vif.clk);

@@ -10,11 +10,13 @@ class ous_det_scoreboard;
   ous_det_ctl_model ctl;
   longint cycle;
 
-  // Reset: cycles since rst_n was last seen low, 0 while it is low
-  int since_release;
+  // Reset: rst_n low as sampled at the last four edges, newest in bit 0
+  bit [3:0] rst_low;
   bit reset_seen;
   int resets;
   bit first_pending;
+  int first_sectors;
+  int cut_sectors_checked;
 
   // Sectors in input order, from the first accepted beat until the output
   // TLAST beat; each stage keeps its own index into the list
@@ -33,10 +35,12 @@ class ous_det_scoreboard;
   bit [31:0] done_info[ous_det_sector];
   bit [OUS_DET_SAT_CNT_W-1:0] done_sat[ous_det_sector];
 
-  // APB access in progress
+  // APB access in progress, and an output beat offered and not taken
   longint apb_setup;
   bit apb_open;
+  bit apb_late;
   longint reset_end;
+  ous_det_beat out_offered;
 
   // Counts
   longint beats_in;
@@ -78,9 +82,11 @@ class ous_det_scoreboard;
     this.probe_vif = probe_vif;
     ctl = new();
     cycle = 0;
-    since_release = 0;
+    rst_low = '0;
     reset_seen = 1'b0;
     resets = 0;
+    first_sectors = 0;
+    cut_sectors_checked = 0;
     beats_in = 0;
     beats_out = 0;
     sectors_out = 0;
@@ -107,6 +113,7 @@ class ous_det_scoreboard;
     out_tlast_valid = -1;
     first_pending = 1'b1;
     apb_open = 1'b0;
+    out_offered = null;
     frame_beats = 0;
     frame_pulses = 0;
     irq_history[0] = 1'b0;
@@ -125,12 +132,6 @@ class ous_det_scoreboard;
     return sectors.size() == 0 && open_sector == null && out_beats.size() == 0;
   endfunction
 
-  // The logic runs, and its ports may accept, from the second cycle after
-  // the synchronized reset rises
-  function bit running();
-    return since_release > 3;
-  endfunction
-
   task run();
     forever begin
       @(sys_vif.mon_cb);
@@ -145,38 +146,30 @@ class ous_det_scoreboard;
     bit [11:0] write_addr;
     bit [31:0] write_data;
     bit [3:0] write_strb;
+    longint in_before;
+    longint out_before;
+    longint apb_before;
 
-    // Reset; the state before the first one is arbitrary
-    if (!reset_seen && sys_vif.mon_cb.rst_n !== 1'b0) return;
+    // The logic enters reset at the edge after one that samples rst_n low,
+    // so a cycle is in reset when rst_n was low two edges before its end,
+    // and the ports stay quiet one cycle longer. The state before the first
+    // reset is arbitrary.
+    rst_low = {rst_low[2:0], sys_vif.mon_cb.rst_n !== 1'b1};
+    if (!reset_seen && !rst_low[2]) return;
     reset_seen = 1'b1;
-    if (sys_vif.mon_cb.rst_n !== 1'b1) begin
-      if (since_release != 0) begin
-        resets++;
-        if (!idle()) hit("reset with sectors in flight");
-        ous_det_report::note("sb", "reset: sectors in flight dropped");
-      end
-      since_release = 0;
+    if (rst_low[2]) begin
       drop_all();
       ctl.reset();
-      check_quiet("in reset");
+      quiet_cycle("in reset", 1'b0);
       return;
     end
-    since_release++;
-    if (!running()) begin
-      check_quiet("in the first cycle after reset");
-      if (apb_vif.mon_cb.psel === 1'b1 && !apb_open) begin
-        apb_open  = 1'b1;
-        apb_setup = cycle;
-        if (since_release == 3) hit("APB access in the first cycle after reset");
-      end
-      if (in_vif.mon_cb.tvalid === 1'b1 && since_release == 3)
-        hit("stream beat offered in the first cycle after reset");
-      reset_end = cycle;
-      ctl.end_cycle(cycle);
-      irq_history[1] = irq_history[0];
-      irq_history[0] = ctl.irq_level();
+    if (rst_low[3]) begin
+      quiet_cycle("in the first cycle after reset", 1'b1);
       return;
     end
+    in_before  = beats_in;
+    out_before = beats_out;
+    apb_before = apb_transfers;
 
     // APB: reads see the registers at the end of the cycle before
     write_pending = 1'b0;
@@ -206,6 +199,72 @@ class ous_det_scoreboard;
     ctl.end_cycle(cycle);
     irq_history[1] = irq_history[0];
     irq_history[0] = ctl.irq_level();
+
+    // The edge that ends this cycle puts the logic in reset. Its transfers
+    // have completed above, and are lost with the rest.
+    if (rst_low[1]) begin
+      resets++;
+      if (!idle()) hit("reset with sectors in flight");
+      if (beats_in != in_before) hit("input beat taken at the edge entering reset");
+      if (beats_out != out_before) hit("output beat taken at the edge entering reset");
+      if (apb_transfers != apb_before) hit("APB transfer at the edge entering reset");
+      check_cut_sector();
+      ous_det_report::note("sb", "reset: sectors in flight dropped");
+      drop_all();
+      ctl.reset();
+    end
+  endfunction
+
+  // In reset and in the cycle after it: no transfer, and an APB access
+  // started here is timed from here
+  function void quiet_cycle(string when, bit first_after);
+    check_quiet(when);
+    if (apb_vif.mon_cb.psel === 1'b1 && !apb_open) begin
+      apb_open  = 1'b1;
+      apb_setup = cycle;
+      apb_late  = 1'b0;
+      if (first_after) hit("APB access in the first cycle after reset");
+    end
+    if (in_vif.mon_cb.tvalid === 1'b1 && first_after)
+      hit("stream beat offered in the first cycle after reset");
+    reset_end = cycle;
+    ctl.end_cycle(cycle);
+    irq_history[1] = irq_history[0];
+    irq_history[0] = ctl.irq_level();
+  endfunction
+
+  // Beats of the output sector that a reset cuts, against the model where
+  // its input sector was complete
+  function void check_cut_sector();
+    ous_det_sector sector;
+    if (out_beats.size() == 0 || sectors.size() == 0) return;
+    sector = sectors[0];
+    if (!tlast_in_cycle.exists(sector) || !checkable.exists(sector)) return;
+    void'(ready_to_compare(sector));
+    cut_sectors_checked++;
+    hit("cut output sector checked");
+    if (out_beats.size() >= sector.beats_out.size()) begin
+      ous_det_report::error("sb", $sformatf(
+                            "cut sector: %0d beats out without TLAST, the sector has %0d",
+                            out_beats.size(),
+                            sector.beats_out.size()
+                            ));
+      return;
+    end
+    foreach (out_beats[m]) begin
+      ous_det_beat want;
+      bit same;
+      want = sector.beats_out[m];
+      if (checkable[sector]) same = out_beats[m].same(want);
+      else
+        same = out_beats[m].keep == want.keep && out_beats[m].last == want.last &&
+            out_beats[m].user[OUS_DET_BAD_BIT] == want.user[OUS_DET_BAD_BIT];
+      if (!same) begin
+        ous_det_report::error("sb", $sformatf("cut sector beat %0d: got %s, expected %s", m,
+                                              out_beats[m].image(), want.image()));
+        break;
+      end
+    end
   endfunction
 
   function void check_quiet(string when);
@@ -234,6 +293,7 @@ class ous_det_scoreboard;
     if (!apb_open) begin
       apb_open  = 1'b1;
       apb_setup = cycle;
+      apb_late  = 1'b0;
       if (apb_vif.mon_cb.penable === 1'b1)
         ous_det_report::error("apb", "PENABLE high in the setup cycle");
     end
@@ -242,20 +302,37 @@ class ous_det_scoreboard;
         ous_det_report::error("apb", "PREADY in a setup cycle");
       return;
     end
-    if (apb_vif.mon_cb.pready !== 1'b1) return;
-
-    // Transfer completes
     addr = apb_vif.mon_cb.paddr;
-    apb_transfers++;
-    apb_open = 1'b0;
     nominal = (!apb_vif.mon_cb.pwrite && ctl.table_address(addr, table_profile, table_word)) ? 2 :
         1;
+
+    // An access that no reset delayed completes when due, also in the two
+    // cycles before the logic enters reset
+    if (apb_vif.mon_cb.pready !== 1'b1) begin
+      due = ctl.apb_due(apb_setup + nominal);
+      if (!apb_late && cycle >= due &&
+          !(reset_end >= apb_setup - 1 && cycle < reset_end + 1 + nominal)) begin
+        apb_late = 1'b1;
+        ous_det_report::error("apb", $sformatf(
+                              "transfer at 0x%03h not complete after %0d access cycles, due in %0d",
+                              addr,
+                              cycle - apb_setup,
+                              due - apb_setup
+                              ));
+      end
+      return;
+    end
+
+    // Transfer completes
+    apb_transfers++;
+    apb_open = 1'b0;
     if (ctl.copy_overlaps(cycle, cycle))
       ous_det_report::error("apb", $sformatf(
                             "transfer at 0x%03h completes during a profile copy", addr));
     due = ctl.apb_due(apb_setup + nominal);
     if (due > apb_setup + nominal) hit("APB access waited for a copy");
-    if (cycle != due && !(reset_end >= apb_setup - 1 && cycle <= reset_end + 1 + nominal))
+    if (cycle != due && !apb_late &&
+        !(reset_end >= apb_setup - 1 && cycle <= reset_end + 1 + nominal))
       ous_det_report::error("apb", $sformatf(
                             "transfer at 0x%03h took %0d access cycles, expected %0d",
                             addr,
@@ -430,6 +507,30 @@ class ous_det_scoreboard;
 
   function void monitor_output();
     ous_det_beat b;
+
+    // A beat offered holds until it transfers, up to the edge that puts the
+    // logic in reset
+    if (out_offered != null) begin
+      b = new();
+      b.data = out_vif.mon_cb.tdata;
+      b.user = out_vif.mon_cb.tuser;
+      b.keep = out_vif.mon_cb.tkeep;
+      b.last = out_vif.mon_cb.tlast;
+      if (out_vif.mon_cb.tvalid !== 1'b1 || !b.same(out_offered))
+        ous_det_report::error("sb", $sformatf(
+                              "output beat %s withdrawn or changed before it transferred",
+                              out_offered.image()
+                              ));
+      out_offered = null;
+    end
+    if (out_vif.mon_cb.tvalid === 1'b1 && out_vif.mon_cb.tready !== 1'b1) begin
+      out_offered = new();
+      out_offered.data = out_vif.mon_cb.tdata;
+      out_offered.user = out_vif.mon_cb.tuser;
+      out_offered.keep = out_vif.mon_cb.tkeep;
+      out_offered.last = out_vif.mon_cb.tlast;
+    end
+
     if (out_vif.mon_cb.tvalid === 1'b1 && out_vif.mon_cb.tready !== 1'b1) begin
       out_stall_run++;
       if (out_stall_run == 4 * OUS_DET_OUT_DEPTH) hit("output stall longer than the output FIFO");
@@ -484,6 +585,12 @@ class ous_det_scoreboard;
     end
     if (sector.saturated > 0) saturated_sectors++;
     if (sector.bad) bad_sectors++;
+    if (sector.first) begin
+      first_sectors++;
+      if (out_beats[out_beats.size()-1].user[OUS_DET_BAD_BIT] !== 1'b1)
+        ous_det_report::error("sb", {what, ": first sector after reset closes without the bad flag"
+                              });
+    end
 
     // Latency from the TLAST input beat to the TLAST output beat
     if (tlast_in_cycle.exists(sector)) begin
