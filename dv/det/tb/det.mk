@@ -9,7 +9,7 @@ DET_JOBS ?= 2
 
 # test:seed pairs; DET_RAND_RUNS start from a random register state
 DET_RUNS := smoke:1 regs:2 random_len:3 random_dest:4 prof_switch:5 backpressure:6 \
-	long_stall:7 input_gaps:8 frame_err:9 invalid_prof:10 reset_mid:11 random:12 \
+	long_stall:7 input_gaps:8 frame_err:9 invalid_prof:10 reset_mid:11 reset_pulse:35 random:12 \
 	irq_status:13 dd1_odd_sector:21 dd2_full_rate:22 dd4_commit_midstream:24 \
 	dd5_reset_cut:25 dd6_first_bauds:26 dd7_empty_sector:27 dd8_tkeep_hole:28
 DET_RAND_RUNS := random_init:31 random_init:32
@@ -21,7 +21,7 @@ DET_KNOWN_RUNS := throughput:14 latency:15 dd3_short_switch:23 rate_sweep:29
 DET_FULL_RUNS := $(DET_RUNS) $(DET_KNOWN_RUNS) random:41 random:42 random:43 random:44 prof_switch:45 \
 	prof_switch:46 backpressure:47 long_stall:48 reset_mid:49 reset_mid:50 random_len:51 \
 	random_dest:52 frame_err:53 invalid_prof:54 irq_status:55 dd4_commit_midstream:56 \
-	dd5_reset_cut:57 throughput:58
+	dd5_reset_cut:57 throughput:58 reset_pulse:59
 DET_FULL_RAND_RUNS := $(DET_RAND_RUNS) random_init:61 random_init:62
 
 # The model's self-test runs first in every list

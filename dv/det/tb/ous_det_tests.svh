@@ -91,6 +91,7 @@ class ous_det_tests;
       "frame_err": frame_err();
       "invalid_prof": invalid_prof();
       "reset_mid": reset_mid();
+      "reset_pulse": reset_pulse();
       "random_init": random_traffic();
       "random": random_traffic();
       "irq_status": irq_status();
@@ -309,15 +310,56 @@ class ous_det_tests;
     expect_cover("invalid-profile sector");
   endtask
 
-  // Resets in mid-traffic; after each, an APB access and a stream beat in
-  // the first cycle after the synchronized reset
+  // Traffic in flight on both streams: an input sector and an output
+  // sector open, and a beat offered to a ready input
+  function bit mid_traffic();
+    return env.sb.open_sector != null && env.sb.out_beats.size() > 0 &&
+        env.source.vif.tvalid === 1'b1 && env.source.vif.tready === 1'b1;
+  endfunction
+
+  task wait_mid_traffic(int limit = 20000);
+    int waited;
+    waited = 0;
+    while (!mid_traffic() && waited < limit) begin
+      @(negedge env.sys_vif.clk);
+      waited++;
+    end
+    expect_true(mid_traffic(), $sformatf("traffic in flight on both streams within %0d cycles",
+                                         limit));
+  endtask
+
+  // Called at the second rising edge after rst_n rises, where the logic
+  // leaves reset, so the setup cycle is the first cycle after it
+  task access_after_reset();
+    bit [31:0] v;
+    bit e;
+    env.apb.access(1'b0, OUS_DET_REG_PROF_VALID, 0, 4'h0, v, e);
+    expect_true(!e && v == 0, "first access after reset: PROF_VALID 0");
+  endtask
+
+  // The detector alone reset in mid-traffic, while the source, the sink and
+  // the APB master run on; after each reset, an APB access and a stream
+  // beat in the first cycle after it
   task reset_mid();
     for (int r = 0; r < 4; r++) begin
       int resets;
+      int beats;
+      longint sent;
       setup_profiles(2);
       env.sink.set_random(r % 2 ? 60 : 100);
-      for (int n = 0; n < 12; n++) env.send(random_sector('{0, 1}));
-      env.cycles($urandom_range(3000, 200));
+      beats = 0;
+      for (int n = 0; n < 12; n++) begin
+        ous_det_sector_item item;
+        item = random_sector('{0, 1});
+        beats += item.items.size();
+        env.send(item);
+      end
+
+      // Somewhere in the first half of the input, so both streams still run
+      sent = env.source.beats_sent;
+      beats = $urandom_range(beats / 2, 1);
+      while (env.source.beats_sent - sent < beats) @(negedge env.sys_vif.clk);
+      wait_mid_traffic();
       resets = env.sb.resets;
       env.reset_assert();
       env.cycles($urandom_range(6, 1));
@@ -325,12 +367,7 @@ class ous_det_tests;
       @(posedge env.sys_vif.clk);
       @(posedge env.sys_vif.clk);
       fork
-        begin
-          bit [31:0] v;
-          bit e;
-          env.apb.access(1'b0, OUS_DET_REG_PROF_VALID, 0, 4'h0, v, e);
-          expect_true(!e && v == 0, "first access after reset: PROF_VALID 0");
-        end
+        access_after_reset();
         begin
           if (!env.source.busy()) env.send(sector(40, 1));
         end
@@ -342,6 +379,104 @@ class ous_det_tests;
     expect_cover("APB access in the first cycle after reset");
     expect_cover("stream beat offered in the first cycle after reset");
     expect_cover("reset with sectors in flight");
+  endtask
+
+  // One-cycle rst_n pulses in mid-sector on both streams with output
+  // backpressure, several of them while an APB access is under way
+  task reset_pulse();
+    localparam int Pulses = 10;
+    int after_accesses;
+    bit done;
+    setup_profiles(2);
+    env.sink.set_random(70, 2, 20, 200);
+    after_accesses = 0;
+    done = 1'b0;
+    fork
+      begin
+        while (!done) begin
+          if (env.source.queue.size() < 300) env.send(random_sector('{0, 1}));
+          else env.cycles(20);
+        end
+      end
+      begin
+        for (int r = 0; r < Pulses; r++) begin
+          longint sectors_before;
+          sectors_before = env.sb.sectors_out;
+          env.cycles($urandom_range(600, 60));
+          while (env.sb.sectors_out == sectors_before) @(negedge env.sys_vif.clk);
+          wait_mid_traffic();
+          pulse_with_access(r < 6 ? r : $urandom_range(6), after_accesses);
+          setup_profiles(2);
+        end
+        done = 1'b1;
+      end
+    join
+    env.sink.set_random(100);
+    env.drain();
+    expect_equal(env.sb.resets, Pulses, "resets seen");
+    expect_equal(env.sb.first_sectors, Pulses + 1, "first sectors after a reset, each closed bad");
+    expect_true(after_accesses >= Pulses / 2, $sformatf(
+                "%0d accesses in the first cycle after a reset", after_accesses));
+    expect_cover("reset with sectors in flight");
+    expect_cover("input beat taken at the edge entering reset");
+    expect_cover("output beat taken at the edge entering reset");
+    expect_cover("APB transfer at the edge entering reset");
+    expect_cover("APB access in the first cycle after reset");
+    $display("MEASURE %s: %0d one-cycle resets, %0d cut output sectors checked, %0d accesses after a reset",
+             name, env.sb.resets, env.sb.cut_sectors_checked, after_accesses);
+  endtask
+
+  // A one-cycle pulse, with the access of `mode` under way: its setup phase
+  // starts at the next falling edge, and rst_n falls in that phase (offset
+  // 0) or in its first access cycle (offset 1). A register access then
+  // completes at the edge before the logic enters reset or at that edge,
+  // and a table read, with its wait state, at that edge or after the reset.
+  task pulse_with_access(int mode, inout int after_accesses);
+    bit [11:0] addr;
+    bit write;
+    int offset;
+    write = 1'b0;
+    offset = 1;
+    case (mode)
+      0: addr = OUS_DET_REG_STATUS;
+      1: addr = OUS_DET_PROF_BASE + 12'(4 * $urandom_range(OUS_DET_PROF_WORDS - 1));
+      2: begin
+        addr   = OUS_DET_REG_SECTOR_COUNT;
+        offset = 0;
+      end
+      3: begin
+        addr   = OUS_DET_PROF_BASE + 12'(128 + 4 * $urandom_range(OUS_DET_PROF_WORDS - 1));
+        offset = 0;
+      end
+      4: begin
+        addr   = OUS_DET_REG_IRQ_EN;
+        write  = 1'b1;
+        offset = 0;
+      end
+      5: begin
+        addr  = OUS_DET_REG_IRQ_EN;
+        write = 1'b1;
+      end
+      default: addr = '1;
+    endcase
+    fork
+      begin
+        bit [31:0] v;
+        bit e;
+        if (addr != '1) env.apb.access(write, addr, 32'h1F, 4'hF, v, e);
+      end
+      begin
+        repeat (offset) @(negedge env.sys_vif.clk);
+        env.reset_assert();
+        env.reset_release();
+        @(posedge env.sys_vif.clk);
+        @(posedge env.sys_vif.clk);
+        if (!env.apb.busy) begin
+          access_after_reset();
+          after_accesses++;
+        end
+      end
+    join
   endtask
 
   task random_traffic();
@@ -592,7 +727,7 @@ class ous_det_tests;
     setup_profiles(1);
     env.send(sector(4096));
     wait_output_beats(400);
-    reset_pulse();
+    env.reset(4);
     setup_profiles(1);
     env.send(sector(300));
     env.drain();
@@ -606,7 +741,7 @@ class ous_det_tests;
     item.build();
     env.send(item);
     wait_output_beats(100);
-    reset_pulse();
+    env.reset(4);
     expect_true(env.source.busy(), "the input still holds the cut sector's beats");
     setup_profiles(1);
     env.send(sector(300));
@@ -621,14 +756,6 @@ class ous_det_tests;
     longint count_before;
     count_before = env.sb.beats_out;
     while (env.sb.beats_out - count_before < count) @(negedge env.sys_vif.clk);
-  endtask
-
-  task reset_pulse();
-    env.reset_assert();
-    env.cycles(3);
-    env.reset_release();
-    @(posedge env.sys_vif.clk);
-    @(posedge env.sys_vif.clk);
   endtask
 
   // With w1 = w2 = 0 the samples of bauds 0 and 1 enter no metric, so two
