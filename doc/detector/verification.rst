@@ -74,6 +74,32 @@ none in the eight cycles of a copy. An access that would complete during a
 copy completes in the cycle after the copy's last one (``c + 8``). Only an
 access that a reset delayed may complete later.
 
+Reset
+~~~~~
+
+The scoreboard follows the synchronizer of the interface specification.
+The logic enters reset at the edge after the first one that samples
+``rst_n`` low, so the models keep running through the two rising edges
+after a fall of ``rst_n``. A beat or an access that completes at either
+of them is compared as any other. At the second one the scoreboard drops
+every sector and resets the control model, and from there until the end
+of the first cycle after the logic leaves reset, TREADY, TVALID, TLAST,
+PREADY and ``irq`` must be low. The beats that the consumer took of an output sector cut by
+reset are compared with the model when its input sector was complete. An
+output beat must hold until it transfers, and an APB access that no reset
+delayed must complete in its due cycle, in the cycles before the logic
+enters reset as at any other time.
+
+Each run starts with ``rst_n`` high and lets it fall between the second
+and third rising edges. The state before the first reset is arbitrary, so
+the checkers stay off until the logic enters reset two edges later.
+
+On every fall of ``rst_n`` between clock edges, the top of the testbench
+checks that no port output of ``ous_det`` (TREADY, the output stream,
+PREADY, PRDATA, PSLVERR and ``irq``) changes before the next rising edge.
+Each run prints on a ``MEASURE`` line how many falls it checked, and a run
+that checked none fails.
+
 Bound checker
 ~~~~~~~~~~~~~
 
@@ -112,8 +138,14 @@ input_gaps            60 sectors with idle input cycles between beats
 frame_err             50 sectors, 40% of them with a malformed TKEEP
 invalid_prof          60 sectors on profiles 0 to 7, four never committed, with
                       invalidations and commits in mid-stream
-reset_mid             four resets in mid-traffic; after each, an APB access and a
-                      stream beat in the first cycle after the synchronized reset
+reset_mid             four resets of the detector alone while both streams are inside a
+                      sector; after each, an APB access and a stream beat in the
+                      first cycle after the logic leaves reset
+reset_pulse           ten one-cycle resets inside a sector on both streams, with
+                      random output backpressure; six fall in the setup or access
+                      phase of a register read, a table read or a write, and a
+                      PROF_VALID read follows in the first cycle after reset when
+                      the bus is free; the first sector after each reset is bad
 random                60 sectors on profiles 0 to 4 (4 never committed) with malformed
                       beats, input gaps, output stalls and random register traffic
 random_init           ``random`` from a random register state
@@ -150,7 +182,7 @@ Make targets
 ======================== ==================================================================
 target                   what runs
 ======================== ==================================================================
-``test-det``             the model self-test and the 21 runs of ``DET_RUNS`` and
+``test-det``             the model self-test and the 23 runs of ``DET_RUNS`` and
                          ``DET_RAND_RUNS`` in the simulator, two at a time
 ``test-det-known``       the runs of ``DET_KNOWN_RUNS``, which fail today (known
                          issues), outside CI
@@ -299,8 +331,11 @@ APB access waiting for a copy                prof_switch, dd4_commit_midstream
 commit while a set holds the profile         dd4_commit_midstream
 saturated LLR                                random_dest
 output stall longer than the output FIFO     long_stall
-reset with sectors in flight                 reset_mid, dd5_reset_cut
-APB access in the first cycle after reset    reset_mid
+reset with sectors in flight                 reset_mid, reset_pulse, dd5_reset_cut
+input beat taken at the edge entering reset  reset_pulse
+output beat taken at the edge entering reset reset_pulse
+APB transfer at the edge entering reset      reset_pulse
+APB access in the first cycle after reset    reset_mid, reset_pulse
 first sector after reset                     every test
 ============================================ ================================
 
