@@ -26,7 +26,7 @@ module ous_fe_chk (
   localparam integer GAIN_FRAC_SHIFT = OUS_GAIN_ACC_W - OUS_GAIN_W;
 
   input logic clk;
-  // The reset only disables the assertions here
+  // The reset only disables the assertions and restarts their guards here
   /* verilator lint_off SYNCASYNCNET */
   input logic rst_n;
   /* verilator lint_on SYNCASYNCNET */
@@ -49,16 +49,36 @@ module ous_fe_chk (
 
   assign gain_load = ctl_sf[OUS_SF_START] && !ctl_sf[OUS_SF_ZERR] && cfg_fe_ctrl[OUS_ZF_GAIN_LOAD];
 
+  // Guards of the properties that look two and three cycles back
+  logic flag_settled;
+  logic gain_settled;
+
+  ous_chk_settle #(
+      .DEPTH(2)
+  ) u_flag_settled (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .settled(flag_settled)
+  );
+
+  ous_chk_settle #(
+      .DEPTH(3)
+  ) u_gain_settled (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .settled(gain_settled)
+  );
+
   // Loops frozen on inactive and held beats
   a_dc_frozen :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !($past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) flag_settled && !($past(
       ctl_sf[OUS_SF_ACTIVE], 2
   ) && !fe_hold) |=> $stable(
       fe_dc_acc
   ));
 
   a_gain_frozen :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !($past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) gain_settled && !($past(
       ctl_sf[OUS_SF_ACTIVE], 3
   ) && !$past(
       fe_hold
@@ -81,7 +101,7 @@ module ous_fe_chk (
 
   // Flags follow the beat
   a_sf_latency :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fe_sf == $past(ctl_sf, 2));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) flag_settled |-> fe_sf == $past(ctl_sf, 2));
 
   c_hold_active :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) fe_hold_event);

@@ -27,7 +27,7 @@ module ous_fse_chk #(
   localparam integer LMS_DELAY = (READERS == 2) ? OUS_LMS_DELAY_2R : OUS_LMS_DELAY;
 
   input logic clk;
-  // The reset only disables the assertions here
+  // The reset only disables the assertions and restarts their guard here
   /* verilator lint_off SYNCASYNCNET */
   input logic rst_n;
   /* verilator lint_on SYNCASYNCNET */
@@ -74,11 +74,23 @@ module ous_fse_chk #(
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) lms_en && fe_hold);
 
   // Flags and hold four cycles behind the input
+  logic settled;
+
+  ous_chk_settle #(
+      .DEPTH(OUS_LAT_FSE)
+  ) u_settled (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .settled(settled)
+  );
+
   a_sf_latency :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fse_sf == $past(fe_sf, OUS_LAT_FSE));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      settled |-> fse_sf == $past(fe_sf, OUS_LAT_FSE));
 
   a_hold_latency :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fse_hold == $past(fe_hold, OUS_LAT_FSE));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      settled |-> fse_hold == $past(fe_hold, OUS_LAT_FSE));
 
   c_start :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) start);

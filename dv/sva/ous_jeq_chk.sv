@@ -73,16 +73,25 @@ module ous_jeq_chk (
   input logic [OUS_SF_W-1:0] jeq_sf;
   input logic jeq_hold;
 
-  // Cycles since reset, so that $past never reaches into reset
-  logic [2:0] run_cycles;
+  // Guards, so that $past never reaches back past the reset
+  logic settled;
+  logic ahead_settled;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) run_cycles <= '0;
-    else if (run_cycles != 3'(OUS_LAT_ITP)) run_cycles <= run_cycles + 3'd1;
-  end
+  ous_chk_settle #(
+      .DEPTH(LAT)
+  ) u_settled (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .settled(settled)
+  );
 
-  wire settled = run_cycles >= 3'(LAT);
-  wire ahead_settled = run_cycles == 3'(OUS_LAT_ITP);
+  ous_chk_settle #(
+      .DEPTH(OUS_LAT_ITP)
+  ) u_ahead_settled (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .settled(ahead_settled)
+  );
 
   // Bus fields three cycles behind the slots
   a_count_latency :

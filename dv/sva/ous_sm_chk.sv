@@ -46,17 +46,20 @@ module ous_sm_chk (
   input logic sm_found;
   input logic sm_miss;
 
-  logic [1:0] run_cycles;
+  logic settled;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) run_cycles <= '0;
-    else if (run_cycles != 2'(OUS_LAT_SM)) run_cycles <= run_cycles + 2'd1;
-  end
+  ous_chk_settle #(
+      .DEPTH(OUS_LAT_SM)
+  ) u_settled (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .settled(settled)
+  );
 
   // Stream bus passes with exactly two cycles of delay
   a_delay :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      run_cycles == 2'(OUS_LAT_SM) |-> sm_slot_cnt == $past(
+      settled |-> sm_slot_cnt == $past(
       tl_slot_cnt, OUS_LAT_SM
   ) && sm_slot_sample == $past(
       tl_slot_sample, OUS_LAT_SM

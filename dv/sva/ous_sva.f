@@ -1,3 +1,4 @@
+dv/sva/ous_chk_settle.sv
 dv/sva/ous_ctl_chk.sv
 dv/sva/ous_fe_chk.sv
 dv/sva/ous_fse_chk.sv

@@ -51,16 +51,25 @@ module ous_tl_chk (
   input logic [OUS_DSTEP_W-1:0] tl_loop_dstep;
   input logic [OUS_EPOCH_W-1:0] tl_loop_epoch;
 
-  // Cycles since reset, so that $past never reaches into reset
-  logic [2:0] run_cycles;
+  // Guards, so that $past never reaches back past the reset
+  logic loop_settled;
+  logic slice_settled;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) run_cycles <= '0;
-    else if (run_cycles != 3'(LOOP_LAT)) run_cycles <= run_cycles + 3'd1;
-  end
+  ous_chk_settle #(
+      .DEPTH(LOOP_LAT)
+  ) u_loop_settled (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .settled(loop_settled)
+  );
 
-  wire loop_settled = run_cycles == 3'(LOOP_LAT);
-  wire slice_settled = run_cycles >= 3'(OUS_LAT_TL);
+  ous_chk_settle #(
+      .DEPTH(OUS_LAT_TL)
+  ) u_slice_settled (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .settled(slice_settled)
+  );
 
   // Loop result only for tracking beats without hold, and zero otherwise
   a_loop_valid :
