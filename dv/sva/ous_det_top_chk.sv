@@ -26,7 +26,6 @@ module ous_det_top_chk (
 
   localparam integer LANES = OUS_DET_LANES;
   localparam integer BEAT_W = LANES * OUS_DET_LLR_W;
-  localparam integer QUIET_CYCLES = 3;
 
   input logic clk;
   input logic rst_n;
@@ -46,16 +45,23 @@ module ous_det_top_chk (
   input logic apb_pready;
   input logic irq;
 
-  // Cycles since rst_n rose, as the two-stage synchronizer sees it: the
-  // logic leaves reset at the second edge, and the cycle after it is quiet too
-  logic [1:0] since_release;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) since_release <= 2'd0;
-    else if (since_release != QUIET_CYCLES[1:0]) since_release <= since_release + 2'd1;
+  // Reset as the logic sees it. Both stages sample rst_n on every rising
+  // edge, so the logic is in reset from the second edge after the fall to
+  // the second edge after the rise, and the ports stay quiet one cycle more.
+  // The properties follow this reset rather than rst_n itself, which is
+  // low one edge earlier and may be low for a single edge.
+  logic rst_meta;
+  logic rst_sync;
+  logic rst_after;
+
+  always @(posedge clk) begin
+    rst_meta  <= rst_n;
+    rst_sync  <= rst_meta;
+    rst_after <= rst_sync;
   end
 
   logic quiet;
-  assign quiet = !rst_n || since_release != QUIET_CYCLES[1:0];
+  assign quiet = !(rst_sync && rst_after);
 
   // Lane masks of the output beat
   logic [BEAT_W-1:0] keep_mask_data;
@@ -92,8 +98,10 @@ module ous_det_top_chk (
   bit order_bad;
   bit first_bad;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // Cleared from the edge at which the logic enters reset, so a transfer
+  // taken there is lost with the sectors in flight
+  always @(posedge clk) begin
+    if (!rst_meta) begin
       in_bauds  <= 0;
       in_beats  <= 0;
       out_bauds <= 0;
@@ -143,11 +151,11 @@ module ous_det_top_chk (
 
   // Input handshake, kept by the source
   a_in_valid_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
       s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid);
 
   a_in_payload_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
       s_axis_tvalid && !s_axis_tready |=> $stable(
       {s_axis_tdata, s_axis_tuser, s_axis_tkeep, s_axis_tlast, s_axis_tdest}
   ));
@@ -160,35 +168,35 @@ module ous_det_top_chk (
   assert property (@(posedge clk) rst_n |-> !$isunknown(m_axis_tvalid));
 
   a_out_valid_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid);
 
   a_out_payload_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
       m_axis_tvalid && !m_axis_tready |=> $stable(
       {m_axis_tdata, m_axis_tuser, m_axis_tkeep, m_axis_tlast}
   ));
 
   // Output beat format
   a_out_keep_contiguous :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
       m_axis_tvalid |-> ((m_axis_tkeep + 1'b1) & m_axis_tkeep) == '0);
 
   a_out_keep_full :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
       m_axis_tvalid && !m_axis_tlast |-> &m_axis_tkeep);
 
   a_out_lanes_clear :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
       m_axis_tvalid |-> (m_axis_tdata & ~keep_mask_data) == '0 &&
       (m_axis_tuser[LANES-1:0] & ~m_axis_tkeep) == '0);
 
   a_out_bad_on_last :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
       m_axis_tvalid && !m_axis_tlast |-> !m_axis_tuser[OUS_DET_BAD_BIT]);
 
   a_out_no_min_llr :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
       m_axis_tvalid |-> !(m_axis_tdata[7:0] == 8'h80 || m_axis_tdata[15:8] == 8'h80 ||
                           m_axis_tdata[23:16] == 8'h80 || m_axis_tdata[31:24] == 8'h80 ||
                           m_axis_tdata[39:32] == 8'h80 || m_axis_tdata[47:40] == 8'h80 ||
@@ -196,10 +204,10 @@ module ous_det_top_chk (
 
   // Sectors: one out for every one in, same bauds and beats, in order
   a_sector_conserved :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !order_bad);
+  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1) !order_bad);
 
   a_first_sector_bad :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !first_bad);
+  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1) !first_bad);
 
 endmodule
 
