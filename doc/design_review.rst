@@ -362,3 +362,59 @@ CR-8  The register timing offsets (``w =   low      Not mended; listed in the kn
       the joint equalizer's 3 cycles.
 ===== ==================================== ======== ===================================== ==============================
 
+
+Reset sampled on both edges
+---------------------------
+
+Reset used to clear every register the moment ``rst_n`` fell, so a port
+output such as the detector's ``s_axis_tready`` could fall in mid-cycle and
+reach a neighbour's registers at an untimed moment. The changed Reset
+sections of both interface specifications, which sample ``rst_n`` on both
+edges and change every port output only at a clock edge, were read by one
+reviewer who had only the requirements and those sections. In the cases,
+edge k is the first to sample ``rst_n`` low and edge j the first to sample
+it high again.
+
+===== ==================================== ======== ===================================== ==============================
+case  failing case                         severity fix                                   covered by
+===== ==================================== ======== ===================================== ==============================
+RR-1  An APB access waits in its access    high     Both pages say that the slave needs   top-level ``reset_mid`` (a
+      phase when reset is entered, or               no setup phase, so such an access     read waiting on a staging
+      reaches it during reset. Neither              waits through the reset and then      copy), detector
+      page said whether it completes,               completes on the registers as reset   ``reset_pulse``
+      with what data, or hangs the bus.             left them.
+RR-2  "An access started in the first      medium   The access with its setup phase in    top-level and detector
+      cycle after reset waits" is wrong             that cycle follows the APB rules,     ``reset_mid`` and
+      for a detector register read and              with no promise of a wait.            ``reset_pulse``
+      for the front end with the gate
+      high, where no copy starts.
+RR-3  A profile-table or zone-table        low      Both pages say that the RAM takes     none; stated in the
+      write that completes at the                   the write, and that a register        specification
+      entering edge: the text did not               write there is lost with the reset.
+      say whether the RAM keeps it.
+RR-4  Output stalled with TVALID high      medium   Both pages name reset as the one      detector ``reset_pulse``
+      when the detector enters reset:               exception to the holding rule, and    (cut beats compared),
+      TVALID falls without a transfer,              the detector page says a consumer     chained ``det_reset_alone``
+      against "a beat holds until it                that is not reset must accept it.
+      transfers".
+RR-5  Power-up from unknown state, and     medium   The pages say reset takes effect      ``make gate`` and
+      ``rst_n`` released before the                 only while ``clk`` runs, that the     ``make gate-reset-rtl``
+      clock starts: the text did not say            outputs are unknown until edge        (reset from X)
+      that reset then has no effect.                k + 1, and that the synchronizer
+                                                    drives every register's
+                                                    asynchronous reset.
+RR-6  Front end reset alone with the       medium   The detector page says it must be     none; an integration rule
+      detector not: the cut sector and              reset whenever the front end is.
+      the next join into one good packet.
+RR-7  The rule was given twice, as "the    low      Only the edge k and edge j wording    doc review
+      second rising edge after the fall"            is kept.
+      and with edge k, which differ when
+      the fall meets an edge's setup.
+RR-8  A read gate high in the first        low      The gate is first sampled at edge     top-level ``reset_pulse``
+      cycle after reset: rise in cycle j            j + 2, so a gate high in cycle        (zone-error sector after
+      or j + 1.                                     j + 1 counts as a rise there.         every pulse)
+RR-9  "Exactly one TLAST beat for every    low      Both rules now except a sector that   doc review
+      rise" and "exactly one output                 a reset drops.
+      sector for every input sector"
+      fail across a reset.
+===== ==================================== ======== ===================================== ==============================
