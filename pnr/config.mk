@@ -34,8 +34,14 @@ export PLACE_DENSITY    = 0.55
 # wires of the routed design can take a few picoseconds back
 export HOLD_SLACK_MARGIN = 10
 
-# The synchronized reset is timed once the placer has buffered it
+# The synchronized reset is timed once the placer has buffered it, and its
+# assertion through the clear arcs in every step from then on
 export PRE_CTS_TCL      = $(PROJECT_HOME)/pnr/time_resets.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_HOME)/pnr/reset_arcs.tcl
+export PRE_DETAIL_ROUTE_TCL = $(PROJECT_HOME)/pnr/reset_arcs.tcl
+export PRE_FILLCELL_TCL = $(PROJECT_HOME)/pnr/reset_arcs.tcl
+export PRE_DENSITY_FILL_TCL = $(PROJECT_HOME)/pnr/reset_arcs.tcl
+export PRE_FINAL_REPORT_TCL = $(PROJECT_HOME)/pnr/reset_arcs.tcl
 
 # Slack by corner and routed nets for scripts/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(PROJECT_HOME)/pnr/corner_report.tcl

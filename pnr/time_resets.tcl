@@ -4,9 +4,10 @@
 # assertion is timed through the registers' clear and preset arcs, which
 # are off by default, to every output port, because that is when a
 # neighbour that is not reset with the block sees the reset. The constraints
-# that each step writes carry the variable and the exceptions to the next.
+# that each step writes carry the exceptions to the next, and
+# pnr/reset_arcs.tcl sets the arcs again before each later step.
 # The false path from the rst_n port stays.
-set sta_preset_clear_arcs_enabled 1
+source [file join [file dirname [info script]] reset_arcs.tcl]
 set reset_pins [all_registers -async_pins]
 unset_path_exceptions -to $reset_pins
 unset_path_exceptions -through $reset_pins
