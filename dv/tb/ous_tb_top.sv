@@ -65,8 +65,10 @@ module ous_tb_top;
   end
 
   // Reset synchronizer as the specification gives it
-  logic reset_first;
-  logic reset_second;
+  // Released at start, as rst_n is, so that a random start state of the
+  // testbench under Verilator is not taken for a reset
+  logic reset_first = 1'b1;
+  logic reset_second = 1'b1;
   always @(posedge clk) begin
     reset_second <= reset_first;
     reset_first  <= sys.rst_n;
