@@ -111,11 +111,12 @@ pulses in the routed-netlist       ``make pnr`` proves each routed netlist
 proof                              equal to its RTL with the checker's control
                                    rule off, so the proof does not look for
                                    glitches on the clock and reset nets. With
-                                   the rule on, the checker finds no partner of
-                                   its own in the reference for the reset
-                                   synchronizer's output register and gives no
-                                   answer, also on the synchronizer and two
-                                   registers straight from synthesis.
+                                   the rule on, the checker gave no answer on
+                                   the earlier synchronizer, whose registers
+                                   were cleared from ``rst_n``. It has not
+                                   been run with the rule on since the
+                                   synchronizer samples ``rst_n`` on both
+                                   edges.
 Murphi models of the protocol      Not written. The block's main job is not a
                                    coherence or link protocol.
 ================================== ============================================
@@ -149,11 +150,18 @@ Weaknesses
   designed for PW50/T 1.6 on a 2.6 channel lost lock in both runs (tentative
   bits agreeing with the written bits in 51 % of the last 1,024, seeds 42
   and 43).
-- The runs from a random register state hold the reset released for two
-  clock edges before the falling edge, so that the synchronized reset sees
-  an edge. With the edge at time 0, one seed kept PREADY high from the edge
-  to the first clock, as the simulator clears a flop whose asynchronous
-  reset never changed only on a clock edge.
+- The runs from a random register state keep ``rst_n`` high for one
+  rising edge before its first fall, so the synchronizer leaves its random
+  state before the logic enters reset. No test holds ``rst_n`` low from
+  time 0, and the port outputs before the logic first enters reset, which
+  the specification leaves unknown, are not checked.
+- An APB access that waits through a reset is checked to complete with
+  the registers' reset values (``reset_mid``, ``reset_pulse``), but the
+  models accept any number of wait cycles after reset for it, so the cycle
+  in which it completes is not checked.
+- No test writes a zone-table or profile-table word at the edge where the
+  logic enters reset, so the rule that the RAM keeps such a write is not
+  checked.
 - The macro models in dv/macro are written from our reading of the
   platform's views. The platform's Verilog view of
   ``fakeregfile_64x64`` has the pins of a one-port RAM, not those of its
@@ -193,7 +201,7 @@ Weaknesses
   to compute it from. Readback zones take it from the equalized preamble,
   as the datapath specification gives it.
 - The acquisition unit adds about 35,000 cells, and ``ous_1r`` has
-  120,301 cells after synthesis (``make synth``) against the rough 50,000
+  120,380 cells after synthesis (``make synth``) against the rough 50,000
   of the architecture. The lane positions, the lag history and the beat line are
   the largest register groups.
 - The acquisition unit reads its zone fields in cycles s+6 to s+22 of a
@@ -258,4 +266,12 @@ Soft detector
   field instead of two. One module should serve both; the packer was left
   as it is because the front end's release checks ran on it.
 - The detector has not been laid out; its synthesis meets 3.0 ns with
-  +9 ps (``make synth-det``).
+  +4 ps (``make synth-det``). The timing of its reset's assertion to its
+  output ports, which layout checks for the front end, has therefore not
+  been measured.
+- Under Verilator (``make test-det-verilator``, outside CI) the detector's
+  runs stop at a profile copy on assertions of the control unit's checker
+  (``a_data_from_copy``, and ``a_load_free`` in ``reset_pulse``,
+  ``reset_mid`` and ``random_init``), which pass in the simulator. It is
+  taken for a Verilator fault on the checker's generate-local slice, which
+  has not been shown, and the detector's coverage is not measured.

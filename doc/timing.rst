@@ -3,41 +3,33 @@ Timing
 
 Both tops meet their 3.0 ns clock at the ASAP7 slow corner after synthesis.
 The figures on this page come from one run of ``make synth`` on the
-full-size designs of both tops, on the current design (the stream's TDEST
-with the zone queue of the packer, the NCO on the shared prefix adder, one
-Booth digit encoder for the joint equalizer and acquisition's joint
-stage, and ``m`` registered for ACQ_STEP), with the constraints of ``syn/ous.sdc`` that layout uses
-(minimum and maximum delays on every port, 60 ps of clock uncertainty for
-setup and 20 ps for hold, data pins only before placement). The run leaves
-its reports in ``synth/ous_1r`` and ``synth/ous_2r`` under the build
-folder. No endpoint of either top has negative slack.
+full-size designs of both tops, with the constraints of ``syn/ous.sdc``
+that layout uses (minimum and maximum delays on every port, 60 ps of clock
+uncertainty for setup and 20 ps for hold, data pins only before
+placement). The run leaves its reports in ``synth/ous_1r`` and
+``synth/ous_2r`` under the build folder. No endpoint of either top has
+negative slack.
 
 ===================== ================================ ================================
 result                ``ous_1r``                       ``ous_2r``
 ===================== ================================ ================================
-worst slack           +129 ps (acquisition, beat line  +12 ps (acquisition, demodulator
-                      from the equalizer)              lane positions)
+worst slack           +87 ps (timing detector, S3      +32 ps (acquisition, rate of the
+                      sum)                             estimate)
 total negative slack  0                                0
-cells                 120,301 (19,690 registers)       222,814 (31,021 registers)
-cell area             19,597 um^2                      34,584 um^2
+cells                 120,380 (19,690 registers)       223,113 (31,021 registers)
+cell area             19,595 um^2                      34,601 um^2
 ===================== ================================ ================================
 
-The first build of this design missed by 23.9 ps in ``ous_1r``, at the
-rate register ``est_rate`` of the acquisition estimates. The clamp of the
-lag CORDIC's angle to the zone's limits stood in front of the 16 x 17-bit
-product with the lag's reciprocal, so the compare and the multiply shared
-one cycle. The rates at both limits are now formed when the stage takes
-its zone fields, as ``2 L round(2^16 / L)`` and its negative, and the
-compare only selects among them and the product of the unclamped angle.
-The rate is the same in every case and in the same cycle, and the slack
-went to +129 ps. The first run with the constraints of the earlier
-design missed by 14 ps in ``ous_2r``, in the angle of the lag CORDIC.
-Its two iterations a stage let the sign of the first iteration's ``y``
-steer a shared add-subtract of the angle. The angle of a stage pair is
-now one of four constant sums of the previous angle, formed at once,
-which the two signs select. A synthesis estimate of a path near zero
-moves by some tens of picoseconds between builds, so the slack of
-``ous_2r`` is thin there. The layout figures below are the sign-off.
+The rate register ``est_rate`` of the acquisition estimates forms the
+rates at both limits when the stage takes its zone fields, as
+``2 L round(2^16 / L)`` and its negative, so the compare with the limits
+only selects among them and the product of the unclamped angle, and does
+not share a cycle with the 16 x 17-bit product. In the lag CORDIC the
+angle of a stage pair is one of four constant sums of the previous angle,
+formed at once, which the signs of the two iterations select. A synthesis
+estimate of a path near zero moves by some tens of picoseconds between
+builds, so the slack of ``ous_2r`` is thin there. The layout figures
+below are the sign-off.
 
 These are synthesis figures, so wire loads and buffering are estimates.
 The layout figures follow under `Layout`_. ``ous_2r`` is a little
@@ -77,76 +69,72 @@ figures come from the per-unit reports ``timing_<unit>.rpt`` that
 ``make synth`` writes beside ``timing.rpt``, which include the two LMS
 modules on their own.
 
-=============== ======================================================== ========================================================= ====
-unit            start                                                    end                                                       ps
-=============== ======================================================== ========================================================= ====
-``ous_ctl``     input ``apb_paddr[8]``                                   ``u_regs.ctl_rdata_q[2]``                                 865
-``ous_fe``      ``fe_gain_digits[1]``                                    ``fe_data[3]``                                            704
-``ous_fse``     ``fse_hist_s1[73]``                                      ``g_lane[1].u_lane.fse_pair_s2[74]``                      523
-``ous_fse_lms`` ``fse_lms_err_s2``                                       ``fse_lms_acc[137]``                                      946
-``ous_acq``     ``g_reader[0].u_fse.fse_sf_line[16]``                    ``acq_line[1][30]``                                       129
-``ous_lad``     ``g_reader[0].u_fse.g_lane[7].u_lane.fse_y[9]``          ``g_stage[0].g_data.data[79]``                            2492
-``ous_itp``     ``g_reader[0].u_bank.g_lane[1].u_farrow.itp_pow3_s2[2]`` ``g_reader[0].u_bank.g_lane[1].u_farrow.itp_term_s3[24]`` 584
-``ous_tl``      ``u_ted.tl_tap_sum_s2[77]``                              ``u_ted.tl_sum_s3[24]``                                   193
-``ous_tl_lms``  ``u_itp.u_seq.itp_sf[3]``                                ``tl_err_neg_s1[3]``                                      928
-``ous_sm``      ``u_tl.tl_sf[3]``                                        ``sm_close_s1``                                           698
-``ous_pck``     input ``axis_tready``                                    ``u_fifo.u_side_ram.g_flop.rd_data_q[11]``                1323
-=============== ======================================================== ========================================================= ====
+=============== ================================================= ========================================================= ====
+unit            start                                             end                                                       ps
+=============== ================================================= ========================================================= ====
+``ous_ctl``     input ``apb_paddr[8]``                            ``u_regs.ctl_rdata_q[2]``                                 893
+``ous_fe``      ``fe_gain_digits[16]``                            ``fe_data[43]``                                           634
+``ous_fse``     ``fse_hist_s1[73]``                               ``g_lane[1].u_lane.fse_pair_s2[74]``                      522
+``ous_fse_lms`` ``fse_lms_err_s2``                                ``fse_lms_acc[135]``                                      950
+``ous_acq``     ``u_block.bk_pb_i_s5[1]``                         ``u_block.bk_prod_s6[4][30]``                             193
+``ous_lad``     ``g_reader[0].u_fse.g_lane[1].u_lane.fse_y[9]``   ``g_stage[0].g_data.data[19]``                            2495
+``ous_itp``     ``u_nco.itp_phase[3]``                            ``u_nco.itp_phase[24]``                                   524
+``ous_tl``      ``u_ted.tl_tap_sum_s2[32]``                       ``u_ted.tl_sum_s3[24]``                                   87
+``ous_tl_lms``  ``u_itp.u_seq.itp_sf[3]``                         ``tl_err_neg_s1[2]``                                      798
+``ous_sm``      ``u_tl.tl_sf[3]``                                 ``sm_close_s1``                                           698
+``ous_pck``     input ``axis_tready``                             ``u_fifo.u_side_ram.g_flop.rd_data_q[21]``                1344
+=============== ================================================= ========================================================= ====
 
 In ``ous_2r`` the per-unit reports give these worst endpoints. The
 interpolator row covers the NCO and both banks. The front-end and
-equalizer rows cover both readers, and the reader of each name is in its
+equalizer rows cover both readers, and the start names the reader of the
 path.
 
-=============== =============================================== ======================================================= ====
-unit            start                                           end                                                     ps
-=============== =============================================== ======================================================= ====
-``ous_ctl``     input ``apb_paddr[11]``                         ``u_regs.ctl_rdata_q[1]``                               630
-``ous_fe``      ``fe_gain_digits[16]``                          ``fe_data[0]``                                          618
-``ous_fse``     ``fse_hist_s1[113]``                            ``g_lane[1].u_lane.fse_pair_s2[36]``                    498
-``ous_fse_lms`` ``fse_lms_flip``                                ``fse_lms_acc[0]``                                      595
-``ous_acq``     ``g_reader[0].u_fse.fse_sf_line[16]``           ``u_demod.dm_pos_next[4][39]``                          12
-``ous_lad``     ``g_reader[1].u_fse.g_lane[1].u_lane.fse_y[9]`` ``g_stage[0].g_data.data[99]``                          2477
-``ous_itp``     ``u_nco.itp_lane_s1[2]``                        ``g_reader[1].u_bank.g_lane[4].u_farrow.itp_c2_s2[13]`` 382
-``ous_jeq``     ``jeq_digits_q[17]``                            ``jeq_part_s2[311]``                                    633
-``ous_tl``      ``u_ted.tl_tap_sum_s2[92]``                     ``u_ted.tl_sum_s3[24]``                                 170
-``ous_tl_lms``  ``g_joint.u_jeq.jeq_sf[3]``                     ``tl_err_neg_s1[3]``                                    867
-``ous_sm``      ``u_tl.tl_sf[3]``                               ``sm_close_s1``                                         657
-``ous_pck``     input ``axis_tready``                           ``u_fifo.u_side_ram.g_flop.rd_data_q[0]``               1397
-=============== =============================================== ======================================================= ====
+=============== ================================================= ========================================================= ====
+unit            start                                             end                                                       ps
+=============== ================================================= ========================================================= ====
+``ous_ctl``     input ``apb_paddr[11]``                           ``u_regs.ctl_rdata_q[9]``                                 608
+``ous_fe``      ``g_reader[1]``: ``fe_gain_digits[15]``           ``fe_data[51]``                                           587
+``ous_fse``     ``g_reader[1]``: ``fse_hist_s1[113]``             ``g_lane[4].u_lane.fse_pair_s2[55]``                      594
+``ous_fse_lms`` ``g_reader[0]``: ``fse_lms_flip``                 ``fse_lms_acc[0]``                                        625
+``ous_acq``     ``u_est.est_rate_mul[2][21]``                     ``u_est.est_rate_us[29]``                                 32
+``ous_lad``     ``g_reader[1].u_fse.g_lane[0].u_lane.fse_y[9]``   ``g_stage[0].g_data.data[89]``                            2465
+``ous_itp``     ``g_reader[1].g_offset.offset_q[6]``              ``g_reader[1].u_bank.g_lane[1].u_farrow.itp_c2_s2[13]``   338
+``ous_jeq``     ``jeq_digits_q[17]``                              ``jeq_part_s2[311]``                                      670
+``ous_tl``      ``u_ted.tl_tap_sum_s2[182]``                      ``u_ted.tl_sum_s3[22]``                                   139
+``ous_tl_lms``  ``g_joint.u_jeq.jeq_sf[3]``                       ``tl_err_neg_s1[3]``                                      812
+``ous_sm``      ``u_tl.tl_sf[3]``                                 ``sm_close_s1``                                           687
+``ous_pck``     input ``axis_tready``                             ``u_fifo.u_side_ram.g_flop.rd_data_q[17]``                1373
+=============== ================================================= ========================================================= ====
 
 Acquisition
 -----------
 
-Acquisition holds the least margin in both tops, and ``ous_2r`` first
-missed the clock in five of its paths. We rebuilt each of them without
-moving any result of the unit by a cycle:
+Acquisition holds the least margin of ``ous_2r``, and the timing
+detector that of ``ous_1r``. Five paths of acquisition are built for the
+clock without moving any result of the unit by a cycle:
 
 - The combination of the readers through the joint taps' response (stage
-  J) missed by 370 ps. It now takes the response as registered Booth
+  J) takes the response as registered Booth
   digits, loaded outside a sector and held from the start beat on, and
   adds every Booth row of its four products in one carry-save tree with a
   parallel-prefix add.
-- The partial products of ``P_s R`` missed by 150 ps, behind the NCO
-  register of ``P_s`` and its fan-out. The multiples 0 to 7 of ``R`` are
-  now registered, and each partial product selects three of them with
+- The partial products of ``P_s R`` sit behind the NCO register of
+  ``P_s`` and its fan-out. The multiples 0 to 7 of ``R`` are registered, and each partial product selects three of them with
   slices of ``P_s`` and adds them with one carry-save level and a
   parallel-prefix add.
-- The offset term of the second reader's demodulator angle missed by
-  56 ps. ``(o_r R) >>> 6`` is now registered like the lane multiples of
+- The offset term of the second reader's demodulator angle,
+  ``(o R) >>> 6``, is registered like the lane multiples of
   ``R``, so both are taken from the fields of cycle ``s + 5``. The clamp
   of ``o_r`` to [-128, 128] in ``ous_core`` stands in front of the product
   in that cycle.
-- The lag products of S5 and the block sums of S4 missed by 30 to 40 ps.
-  S5 now registers the eight products alone, and S6 adds them into ``D``
+- S5 registers the eight products alone, and S6 adds them into ``D``
   in carry-save form with one parallel-prefix add. The block sum of S4,
   40 bits wide with two readers, uses a parallel-prefix add as well.
 
-The worst path of both tops now starts at the start-beat select, the
-sector flags of the equalizer's line. In ``ous_2r`` it ends at the lane
-positions of the demodulator (+12 ps), and in ``ous_1r`` at the beat line
-of acquisition (+129 ps). The estimate's rate register is described at the
-top of this page.
+The worst acquisition endpoint is a product register of S6 in the block
+unit in ``ous_1r`` (+193 ps) and the estimate's rate register in ``ous_2r`` (+32 ps), which
+is described at the top of this page.
 
 Equalizer and LMS
 -----------------
@@ -155,14 +143,14 @@ The equalizer's worst path is the first product stage of the FIR. The LMS
 paths have plenty of margin in both tops: the regressor stage, where one
 9 x 7-bit product and an add share a cycle, and the tap update, which in
 ``ous_2r`` starts from the captured sign of the centre joint tap. The
-error sign in ``ous_tl_lms`` has more than 860 ps in both tops. The
+error sign in ``ous_tl_lms`` has more than 790 ps in both tops. The
 per-reader positions of slot 0 add 100 plain registers in ``ous_2r`` and
 no logic worth a path.
 
 The joint equalizer forms 70 products of ten bits by ten in its first two
 cycles. It met 3.0 ns only once the taps were kept as registered Booth
 digits and no select stood in front of the products (its design note
-gives the steps), and it has 633 ps to spare.
+gives the steps), and it has 670 ps to spare.
 
 NCO recurrence and the timing loop
 ----------------------------------
@@ -175,19 +163,17 @@ active, hold and count decode only picks among finished sums at the end.
 No select stands in front of the adders. The count and the signs that
 steer the pick come from parallel-prefix carries rather than from the
 sums, which synthesis maps as ripple adders and which would otherwise sit
-on the select. In a first build that took the count from the sums, the
-next phase had only 41 ps in ``ous_1r``. The carries, signs and
-candidate sums now come from the shared prefix adder, and no NCO endpoint
-is the worst of its unit in either top. The worst interpolator endpoint is
-a Farrow stage in ``ous_1r`` (584 ps) and a Farrow bank fed from the NCO's
-lane register in ``ous_2r`` (382 ps), so every path of the recurrence has
-at least that much.
+on the select. The carries, signs and candidate sums come from the shared
+prefix adder. The worst interpolator endpoint is the NCO's phase register
+in ``ous_1r`` (524 ps) and a Farrow bank fed from the second reader's
+offset register in ``ous_2r`` (338 ps), so every path of the recurrence
+has at least that much.
 
 The frequency limit and the hand-off copies of the jump are registered
 when their inputs arrive, a cycle or more ahead, and add nothing to the
 recurrence. The hand-off's ``m`` is registered before it goes to
-ACQ_STEP, so the register file's read data no longer starts in the NCO,
-and the worst ``ous_ctl`` path runs from the APB address (865 ps in
+ACQ_STEP, so the register file's read data does not start in the NCO,
+and the worst ``ous_ctl`` path runs from the APB address (893 ps in
 ``ous_1r``).
 
 The loop around it is counted in cycles:
@@ -210,21 +196,11 @@ Margins from one build to the next
 
 A rebuild after an edit elsewhere in the design can move these slacks by
 about 100 ps, because synthesis recovers area wherever its own estimate
-shows spare time. The lag products of S5, for example, moved from +22 to
--16 ps in ``ous_1r`` between two builds with no change to their own logic,
-which is why they were rebuilt. The demodulator
-positions and the lag products of acquisition, the timing detector and
-loop filter, and the NCO recurrence have the least margin, so check them
-first after a change.
-
-The loop filter of ``ous_2r`` gave one more such case. In the build
-before the last change to the NCO, which only moved the select of the
-extra instant's lane and mu, its outputs ``tl_loop_adj`` and
-``tl_loop_dstep`` missed the clock by up to 91 ps on the path from the
-detector sum, with the filter's sum mapped as a ripple of majority cells.
-The filter itself did not change, and the build above gives it positive
-slack again (the worst ``ous_tl`` endpoint is now the detector's S3 with
-170 ps in ``ous_2r``).
+shows spare time, also on paths whose own logic did not change. The
+demodulator positions, the lag products and the rate of acquisition, the
+timing detector and loop filter (whose sum synthesis can map as a ripple
+of majority cells), and the NCO recurrence have the least margin, so check
+them first after a change.
 
 Layout
 ------

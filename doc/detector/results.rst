@@ -252,15 +252,17 @@ constraints (``syn/ous_det.sdc``).
 ======================= ==================================================
 figure                  value
 ======================= ==================================================
-cells                   542,786, of them 68,963 registers
+cells                   542,423, of them 68,953 registers
 macros                  18 ``fakeregfile_64x64`` (the six beta LIFOs, 3
                         each) and 4 ``fakeram7_256x32`` (the profile RAM)
-worst setup slack       +9 ps, no negative slack; the latest path is in
-                        the whitening stage of an engine's forward
-                        branch-metric unit
+worst setup slack       +4 ps, no negative slack; the latest path runs
+                        from the beta LIFO's read port into an engine's
+                        LLR unit
 ======================= ==================================================
 
-The detector has not been through layout. The slack is thin, and the
-branch-metric unit's whitening stage and the LIFO read into the LLR unit
+The detector has not been through layout, so neither its routed timing
+nor the timing of its reset's assertion to the output ports, which layout
+checks for the front end, has been measured. The slack is thin, and the
+LIFO read into the LLR unit and the branch-metric unit's whitening stage
 are the paths to watch.
 
