@@ -128,9 +128,8 @@ Weaknesses
   without the jitter share that setup keeps. The 20 ps is an allowance,
   because the margin that skew and extraction error need at the fast
   corner has not been measured. With it the layouts of ``make pnr`` carry
-  7,845 (``ous_1r``) and 14,827 (``ous_2r``) hold buffers, against 31,880
-  and 52,219 when hold took the full 60 ps, and keep +8.5 and +8.6 ps of
-  hold slack at the fast corner.
+  7,450 (``ous_1r``) and 16,345 (``ous_2r``) hold buffers and keep +7.9
+  and +8.3 ps of hold slack at the fast corner.
 - No top-level test writes the zone table of a zone while a sector of
   that zone runs, so ``a_sector_bank`` of ``ous_ctl_stage_chk`` cannot fail
   there. With bus writes planted to go to the live bank, every run of

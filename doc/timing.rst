@@ -220,36 +220,32 @@ the negative slacks, so 0 means that no endpoint fails.
 ============================== ================== ==================
 result                         ``ous_1r``         ``ous_2r``
 ============================== ================== ==================
-nets routed                    153,734 of 153,734 293,872 of 293,872
+nets routed                    153,409 of 153,409 295,111 of 295,111
 router DRC violations          0                  0
-setup slack, WC (worst, total) +615.6 ps, 0.0 ps  +592.6 ps, 0.0 ps
-hold slack, WC (worst, total)  +41.1 ps, 0.0 ps   +37.4 ps, 0.0 ps
-setup slack, BC (worst, total) +1540.4 ps, 0.0 ps +1525.9 ps, 0.0 ps
-hold slack, BC (worst, total)  +8.5 ps, 0.0 ps    +8.6 ps, 0.0 ps
-standard cells, taps included  139,503            259,951
+setup slack, WC (worst, total) +505.0 ps, 0.0 ps  +284.5 ps, 0.0 ps
+hold slack, WC (worst, total)  +40.6 ps, 0.0 ps   +34.4 ps, 0.0 ps
+setup slack, BC (worst, total) +1501.0 ps, 0.0 ps +1382.8 ps, 0.0 ps
+hold slack, BC (worst, total)  +7.9 ps, 0.0 ps    +8.3 ps, 0.0 ps
+standard cells, taps included  139,136            261,750
 macros                         5                  5
-cell and macro area            21,002 um^2        37,267 um^2
-core area                      43,515 um^2        76,800 um^2
+cell and macro area            20,981 um^2        37,436 um^2
+core area                      43,515 um^2        76,815 um^2
 utilization                    48 %               49 %
 ============================== ================== ==================
 
-Both tops go through whole, so no unit is laid out on its own. The flow
-took 10 minutes for ``ous_1r`` and 32 for ``ous_2r`` on two threads of
-a machine loaded 3 to 5 times over, not counting synthesis, and the whole
-of ``make pnr``, synthesis and equivalence included, 64 minutes. The
+Both tops go through whole, so no unit is laid out on its own. The whole
+of ``make pnr``, synthesis and equivalence included, took 13 minutes on
+six threads of an 8-core machine that ran other checks beside it. The
 standard cells count the tap, tie, clock tree, repair and hold cells the
-flow adds to the netlist (120,301 and 222,814 cells after synthesis), and
+flow adds to the netlist (120,380 and 223,113 cells after synthesis), and
 the five macros are the four ``fakeram7_256x32`` of the zone table and the
 ``fakeregfile_64x64`` of the output FIFO. Both routed netlists are proved
 equal to their RTL.
 
 The synthesis run inside ``make pnr`` gives the same netlists and
-estimates as ``make synth`` above (+129 ps and +12 ps). Its estimate takes
+estimates as ``make synth`` above (+87 ps and +32 ps). Its estimate takes
 the clock as ideal and the wires by fan-out, and the routed design has
-more margin at the slow corner, as the table shows. An earlier layout
-flow, on the design before the CORDIC change and the final NCO, had
-estimated misses of 14 ps (``ous_1r``) and 102 ps (``ous_2r``) in
-synthesis and met the clock after layout as well.
+more margin at the slow corner, as the table shows.
 
 Both tops use the same 3.0 ns clock and port delays as synthesis. The
 constraints give every port a minimum and a maximum delay: a fifth of the
@@ -273,7 +269,10 @@ sign-off included, times it the same way:
   is not reset with the block sees the reset.
 
 An assertion that reaches a register's data pin is not timed, because that
-register is in reset itself or holds no control state.
+register is in reset itself or holds no control state. The setting that
+turns the clear and preset arcs on is not saved with the constraints, so
+``pnr/reset_arcs.tcl`` sets it again before every later step, the
+sign-off included, so the slacks in the table above cover these paths.
 
 Hold is the tight side, at the fast corner. The clock tree takes about
 250 ps to reach a register there (400 ps at the slow corner), against 50 ps
@@ -284,15 +283,10 @@ for clock skew and the error of the extracted wires, while setup keeps
 launches and captures on the same clock edge, so that jitter does not
 enter it. The 20 ps is an allowance, not a measured figure.
 
-With it the flow added 7,845 hold buffers to ``ous_1r`` (6,161 during
-clock tree synthesis and 1,684 after global routing) and 14,827 to
-``ous_2r`` (12,036 and 2,791), about a twentieth of their standard cells.
-With 60 ps for hold as well, the earlier layouts had needed 31,880 and
-52,219, about a fifth, and the repair during clock tree synthesis had
-stopped at the flow's buffer limit. The repair aims at 10 ps of hold
-slack on the estimated wires (``HOLD_SLACK_MARGIN``), because the
-extracted wires of the routed design can take some of it back, and the
-fast-corner hold slack after extraction is +8.5 ps (``ous_1r``) and
-+8.6 ps (``ous_2r``). Our first ``ous_2r`` layout, with the repair aimed
-at 0 ps, missed hold at the fast corner by 0.1 ps (from
-``u_tl.tl_target_q[27]`` to ``u_tl.u_ted.tl_target_s1[27]``).
+With it the flow added 7,450 hold buffers to ``ous_1r`` (6,319 during
+clock tree synthesis and 1,131 after global routing) and 16,345 to
+``ous_2r`` (13,405 and 2,940), about a twentieth of their standard cells.
+The repair aims at 10 ps of hold slack on the estimated wires
+(``HOLD_SLACK_MARGIN``), because the extracted wires of the routed design
+can take some of it back, and the fast-corner hold slack after extraction
+is +7.9 ps (``ous_1r``) and +8.3 ps (``ous_2r``).

@@ -11,14 +11,12 @@ sync-mark stamp gives the baud index and the NCO phase of the mark in
 1/64-sample steps. It ships as `ous_1r` for one reader and `ous_2r` for two
 readers that share one NCO and are combined by a joint equalizer.
 
-Release 1.1. Since 1.0 the stream carries the sector's zone as TDEST, the
-NCO is built on the shared prefix adder, one Booth encoder serves the joint
-products, ACQ_STEP `m` is registered, acquisition clamps its rate after the
-product, and hold has its own 20 ps clock uncertainty. The target harness
-designs a monic target without a DC null for the slicer, and shortens the
-window of two readers where the deadline needs it. Synthesis, layout,
-equivalence, the gate-level runs, both full target sets, coverage and the
-mutants have passed again on this design.
+Release 1.2. Since 1.1 the reset synchronizer samples `rst_n` on both
+edges, so every port output changes only at a clock edge and a neighbour
+that is not reset with the block sees its reset as a register change, and
+two-reader acquisition takes the clamped reader offsets. Synthesis,
+layout, equivalence, the gate-level runs, both full target sets, coverage
+and the mutants have passed again on this design.
 
 ```
                                +-> ous_acq (preamble phase and frequency) --+
@@ -108,7 +106,8 @@ Single targets include `make lint`, `make elab`, `make test-top`,
 `make targets-2r`, `make coverage` and `make mutants`. Outside CI:
 `make synth` (the three tops), `make pnr` (layout and equivalence of the
 front end's two tops),
-`make gate` (gate-level runs of both tops), `make formal-twins` (planted
+`make gate` (gate-level runs of both tops), `make gate-reset-rtl` (the
+gate-level reset bench on the RTL), `make formal-twins` (planted
 faults against the proofs and their checkers), `make targets-full` and
 `make targets-2r-full` (2,000 sectors each), `make targets-lms`,
 `make study-bias`, `make study-slips`, `make study-bounds`,
@@ -118,10 +117,10 @@ faults against the proofs and their checkers), `make targets-full` and
 
 | result | figure | make target |
 | --- | --- | --- |
-| synthesis at 3.0 ns, ASAP7 slow corner | no negative slack on either top; `ous_1r` 120,301 cells, worst +129 ps; `ous_2r` 222,814 cells, worst +12 ps | `make synth` |
-| layout of both tops, whole | every net routed (153,734 and 293,872); no router DRC violation; no negative setup or hold slack at the slow (WC) or fast (BC) corner, with 20 ps of hold uncertainty: worst setup +616 ps and +593 ps at WC, worst hold +8.5 ps and +8.6 ps at BC | `make pnr` |
+| synthesis at 3.0 ns, ASAP7 slow corner | no negative slack on either top; `ous_1r` 120,380 cells, worst +87 ps; `ous_2r` 223,113 cells, worst +32 ps | `make synth` |
+| layout of both tops, whole | every net routed (153,409 and 295,111); no router DRC violation; no negative setup or hold slack at the slow (WC) or fast (BC) corner, with 20 ps of hold uncertainty and the reset's assertion timed to the ports: worst setup +505 ps and +284 ps at WC, worst hold +7.9 ps and +8.3 ps at BC | `make pnr` |
 | routed netlists against the RTL | proved equal on both tops, macros at their pins | `make pnr` |
-| gate-level runs of the synthesized tops | two top-level tests of `ous_1r` and one of `ous_2r` pass, and on both every control output is known when reset ends from X | `make gate` |
+| gate-level runs of the synthesized tops | two top-level tests of `ous_1r` and one of `ous_2r` pass, and on both every control output is known from the edge that enters reset, started from X | `make gate` |
 | interpolator output to NCO, NCO to NCO | 5 and 9 cycles (`ous_1r`), 8 and 12 (`ous_2r`), measured at the top level | `make test-top`, `make test-top-2r` (`loop_latency`) |
 | NCO placement rule | every loop adjustment and hand-off jump takes full effect by the end of the beat after it, and each baud's instant equals the model's, at steps 8/7 (clamped), 65/56, 8/6, 8/5, 2, 8/3 and 3.75 | `make test-top` (`nco_steps`, `nco_handoff`), `make test-itp` |
 | RTL against the Python copy of the datapath | bit-exact in every sector of both tops, acquisition registers and baud instants included: 2,000 of 2,000 (`ous_1r`) and 2,000 of 2,000 (`ous_2r`, acquisition in front) | `make targets-full`, `make targets-2r-full TGT2_BYPASS=0` |
