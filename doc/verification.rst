@@ -96,10 +96,11 @@ scoreboard runs the models through the two edges after a fall of
 ``rst_n``, so a beat or an access that completes at them is compared as
 any other.
 
-On every fall of ``rst_n`` between clock edges the testbench also checks
-that no port output (the stream, PREADY, PRDATA, PSLVERR and ``irq``)
-changes before the next rising edge, and fails a change in that window.
-Each run prints how many such falls it checked, and a run with none fails.
+On every fall or rise of ``rst_n`` between clock edges the bound checker
+``ous_port_hold_chk`` also checks that no port output (the stream, PREADY,
+PRDATA, PSLVERR and ``irq``) changes before the next rising edge, and the
+testbench fails a change in that window. Each run prints how many such
+falls it checked, and a run with none fails.
 
 An APB access that reaches its access phase before or during reset waits
 through it, as the master is not reset, and then completes as one in its

@@ -94,9 +94,10 @@ Each run starts with ``rst_n`` high and lets it fall between the second
 and third rising edges. The state before the first reset is arbitrary, so
 the checkers stay off until the logic enters reset two edges later.
 
-On every fall of ``rst_n`` between clock edges, the top of the testbench
-checks that no port output of ``ous_det`` (TREADY, the output stream,
-PREADY, PRDATA, PSLVERR and ``irq``) changes before the next rising edge.
+On every fall or rise of ``rst_n`` between clock edges, the bound checker
+``ous_port_hold_chk`` checks that no port output of ``ous_det`` (TREADY, the
+output stream, PREADY, PRDATA, PSLVERR and ``irq``) changes before the next
+rising edge, and the testbench fails a change.
 Each run prints on a ``MEASURE`` line how many falls it checked, and a run
 that checked none fails.
 
@@ -287,11 +288,13 @@ one-edge pulse falls while the detector takes a backlog of the front end
 back to back, after an output stall, so that a beat is also taken at the
 edge that puts the logic in reset, and that beat is lost. No
 output of either block may change from a fall or a rise of ``rst_n`` to the
-next rising edge, and the run prints how many such windows it checked and
-fails if it checked none. Both scoreboards check their streams across the
-resets, the first output sector after each reset must close bad, and the
-profile is committed again after each reset. The sectors without a reset
-are counted for the BER as in ``chain``.
+next rising edge. Each block's bound checker follows its own ``rst_n``, and
+a third one in the top of the testbench follows the detector's over the
+front end's outputs. The run fails unless every fall and rise was checked.
+Both scoreboards check their streams across the resets, the first output
+sector after each reset must close bad, and the profile is committed again
+after each reset. The sectors without a reset are counted for the BER as in
+``chain``.
 
 ========================= =====================================================
 target                    what runs

@@ -34,6 +34,5 @@ dv/det/tb/ous_det_probe_if.sv
 dv/tb/ous_tb_pkg.sv
 dv/det/tb/ous_det_model_pkg.sv
 dv/det/tb/ous_det_tb_pkg.sv
-dv/chain/ous_chain_watch_if.sv
 dv/chain/ous_chain_pkg.sv
 dv/chain/ous_chain_tb_top.sv

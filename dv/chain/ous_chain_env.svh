@@ -1,7 +1,6 @@
 // Front end environment, detector scoreboard and the detector's output sectors
 
 class ous_chain_env;
-  localparam int WATCH_W = 241;
   localparam realtime SETTLE = 0.05;
 
   ous_env fe;
@@ -10,18 +9,16 @@ class ous_chain_env;
   ous_det_apb_master det_apb;
   virtual ous_sys_if det_sys_vif;
   virtual ous_axis_if det_out_vif;
-  virtual ous_chain_watch_if watch_vif;
+  virtual ous_det_in_if det_in_vif;
   int drain_limit;
 
   // Detector output sectors: LLRs in the samples, hard decisions in the bits
   ous_rx_sector det_rx[$];
   ous_rx_sector det_now;
 
-  // Detector resets alone and the checks around them
+  // Resets of both blocks, and of the detector alone with the checks around them
+  int resets;
   int det_resets;
-  int fall_windows;
-  int rise_windows;
-  int window_errors;
   int entering_beats;
   int first_checked;
   bit first_due;
@@ -30,28 +27,21 @@ class ous_chain_env;
                virtual ous_adc_if adc_vif, virtual ous_gate_if gate_vif, virtual ous_apb_if apb_vif,
                virtual ous_apb_if det_apb_vif, virtual ous_axis_if axis_vif,
                virtual ous_det_in_if det_in_vif, virtual ous_axis_if det_out_vif,
-               virtual ous_det_probe_if probe_vif, virtual ous_chain_watch_if watch_vif,
-               longint unsigned seed);
+               virtual ous_det_probe_if probe_vif, longint unsigned seed);
     fe = new(sys_vif, adc_vif, gate_vif, apb_vif, axis_vif, seed);
     det_sb = new(det_sys_vif, det_in_vif, det_out_vif, det_apb_vif, probe_vif);
     det_sink = new(det_out_vif);
     det_apb = new(det_apb_vif);
     this.det_sys_vif = det_sys_vif;
     this.det_out_vif = det_out_vif;
-    this.watch_vif = watch_vif;
+    this.det_in_vif = det_in_vif;
     drain_limit = 40000;
     det_now = new();
+    resets = 0;
     det_resets = 0;
-    fall_windows = 0;
-    rise_windows = 0;
-    window_errors = 0;
     entering_beats = 0;
     first_checked = 0;
     first_due = 1'b0;
-    if ($bits(watch_vif.outputs) != WATCH_W)
-      ous_report::error("chain", $sformatf(
-                        "watched outputs are %0d bits, expected %0d", $bits(watch_vif.outputs), WATCH_W
-                        ));
   endfunction
 
   // The front end's sink stays idle: the detector is its consumer
@@ -102,6 +92,7 @@ class ous_chain_env;
 
   // Both blocks together; returns in the cycle the logic leaves reset
   task reset(int length = 4);
+    resets++;
     @(negedge fe.sys_vif.clk);
     #0.4;
     fe.sys_vif.rst_n = 1'b0;
@@ -122,55 +113,23 @@ class ous_chain_env;
   task wait_traffic(int beats, int level, int limit, output bit found);
     found = 1'b0;
     for (int n = 0; n < limit; n++) begin
-      @(posedge watch_vif.clk);
+      @(posedge det_in_vif.clk);
       #(SETTLE);
       if (fe.sb.beat_in_sector >= beats && fe.sb.pck.level() >= level &&
-          watch_vif.fe_tvalid === 1'b1 && watch_vif.det_tready === 1'b1 &&
-          watch_vif.fe_tlast === 1'b0) begin
+          det_in_vif.tvalid === 1'b1 && det_in_vif.tready === 1'b1 &&
+          det_in_vif.tlast === 1'b0) begin
         found = 1'b1;
         return;
       end
     end
   endtask
 
-  // One level on the detector's rst_n. No output of either block may change
-  // from there to the next rising edge.
+  // One level on the detector's rst_n, held to the next rising edge. The
+  // checkers on that rst_n fail any output of either block that changes
+  // before the edge.
   task drive_det_reset(bit level);
-    logic [WATCH_W-1:0] held;
-    realtime driven_at;
-    realtime changed_at;
-    realtime edge_at;
-    string changed;
-    changed = "";
-    held = watch_vif.outputs;
     det_sys_vif.rst_n = level;
-    driven_at = $realtime;
-    fork
-      begin
-        fork
-          begin
-            wait (watch_vif.outputs !== held);
-            changed_at = $realtime;
-            changed = watch_vif.changed(held);
-          end
-        join_none
-        @(posedge watch_vif.clk);
-        edge_at = $realtime;
-        disable fork;
-      end
-    join
-    if (level) rise_windows++;
-    else fall_windows++;
-    if (changed != "" && changed_at < edge_at) begin
-      window_errors++;
-      ous_report::error("chain", $sformatf(
-                        "%0.2f ns after rst_n of the detector %s, %0.2f ns before the rising edge:%s",
-                        changed_at - driven_at,
-                        level ? "rose" : "fell",
-                        edge_at - changed_at,
-                        changed
-                        ));
-    end
+    @(posedge det_in_vif.clk);
   endtask
 
   // The detector's reset alone, called just after a rising edge: rst_n
@@ -188,9 +147,9 @@ class ous_chain_env;
                      ));
     drive_det_reset(1'b0);
     #(SETTLE);
-    if (watch_vif.fe_tvalid === 1'b1 && watch_vif.det_tready === 1'b1) entering_beats++;
+    if (det_in_vif.tvalid === 1'b1 && det_in_vif.tready === 1'b1) entering_beats++;
     if (edges > 1) begin
-      repeat (edges - 1) @(posedge watch_vif.clk);
+      repeat (edges - 1) @(posedge det_in_vif.clk);
       #(rise);
     end else #(rise - SETTLE);
     drive_det_reset(1'b1);

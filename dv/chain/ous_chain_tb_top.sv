@@ -18,7 +18,6 @@ module ous_chain_tb_top;
   ous_det_in_if det_in (.clk(clk));
   ous_axis_if det_out (.clk(clk));
   ous_det_probe_if probe (.clk(clk));
-  ous_chain_watch_if watch (.clk(clk));
 
   ous_1r fe (
       .clk(clk),
@@ -87,33 +86,46 @@ module ous_chain_tb_top;
   // TREADY once, so the detector's ready is copied in procedurally
   always @(det_in.tready) axis.tready = det_in.tready;
 
-  assign watch.fe_pready   = apb.pready;
-  assign watch.fe_prdata   = apb.prdata;
-  assign watch.fe_pslverr  = apb.pslverr;
-  assign watch.fe_tvalid   = axis.tvalid;
-  assign watch.fe_tdata    = axis.tdata;
-  assign watch.fe_tuser    = axis.tuser;
-  assign watch.fe_tkeep    = axis.tkeep;
-  assign watch.fe_tlast    = axis.tlast;
-  assign watch.fe_tdest    = axis.tdest;
-  assign watch.fe_irq      = sys.irq;
-  assign watch.det_tready  = det_in.tready;
-  assign watch.det_tvalid  = det_out.tvalid;
-  assign watch.det_tdata   = det_out.tdata;
-  assign watch.det_tuser   = det_out.tuser;
-  assign watch.det_tkeep   = det_out.tkeep;
-  assign watch.det_tlast   = det_out.tlast;
-  assign watch.det_pready  = det_apb.pready;
-  assign watch.det_prdata  = det_apb.prdata;
-  assign watch.det_pslverr = det_apb.pslverr;
-  assign watch.det_irq     = det_sys.irq;
-
   assign probe.sec_take  = det.in_sec_take;
   assign probe.sec_prof  = det.in_sec_prof;
   assign probe.frame_err = det.in_frame_err;
   assign probe.sec_done  = det.out_sec_done;
   assign probe.sec_info  = det.out_sec_info;
   assign probe.sec_sat   = det.out_sec_sat;
+
+  // Port outputs hold from a fall or rise of rst_n between edges to the
+  // next rising edge. Each block's bound ous_port_hold_chk follows its own
+  // rst_n. The detector is also reset alone, so the front end's outputs are
+  // checked on the detector's rst_n too.
+  ous_port_hold_chk #(
+      .WIDTH (122),
+      .FIELDS("ous_1r.axis_tvalid:1 ous_1r.axis_tdata:64 ous_1r.axis_tuser:9 ous_1r.axis_tkeep:8 ous_1r.axis_tlast:1 ous_1r.axis_tdest:4 ous_1r.apb_pready:1 ous_1r.apb_prdata:32 ous_1r.apb_pslverr:1 ous_1r.irq:1")
+  ) u_fe_hold (
+      .clk         (clk),
+      .rst_n       (det_sys.rst_n),
+      .port_outputs({axis.tvalid, axis.tdata, axis.tuser, axis.tkeep, axis.tlast, axis.tdest,
+                     apb.pready, apb.prdata, apb.pslverr, sys.irq})
+  );
+
+  always @(fe.u_port_hold_chk.failures)
+    if (fe.u_port_hold_chk.failures > 0) ous_report::error("reset", fe.u_port_hold_chk.message);
+  always @(u_fe_hold.failures)
+    if (u_fe_hold.failures > 0) ous_report::error("reset", u_fe_hold.message);
+  always @(det.u_port_hold_chk.failures)
+    if (det.u_port_hold_chk.failures > 0) ous_det_report::error("reset", det.u_port_hold_chk.message);
+
+  // Every fall and rise of a reset checked, so a run that checked none fails
+  function automatic void expect_windows(string outputs, int falls, int rises, int resets);
+    if (falls != resets || rises != resets)
+      ous_report::error("tb", $sformatf(
+                        "%0d resets, but %s checked across %0d falls and %0d rises of rst_n",
+                        resets, outputs, falls, rises));
+  endfunction
+
+  function automatic int hold_windows();
+    return fe.u_port_hold_chk.fall_windows + fe.u_port_hold_chk.rise_windows + u_fe_hold.fall_windows +
+        u_fe_hold.rise_windows + det.u_port_hold_chk.fall_windows + det.u_port_hold_chk.rise_windows;
+  endfunction
 
   string test_name = "chain";
   int unsigned seed = 1;
@@ -151,8 +163,7 @@ module ous_chain_tb_top;
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("SEED=%d", seed));
     void'($urandom(seed));
-    env = new(sys, det_sys, adc, gate, apb, det_apb, axis, det_in, det_out, probe, watch,
-              longint'(seed));
+    env = new(sys, det_sys, adc, gate, apb, det_apb, axis, det_in, det_out, probe, longint'(seed));
     tests = new(env);
     env.start();
     env.reset();
@@ -163,6 +174,16 @@ module ous_chain_tb_top;
     env.det_sb.final_check();
     env.det_sb.print_cover(test_name);
     if (tests.checks == 0) ous_report::error("tb", "the test made no check of its own");
+    expect_windows("the front end's outputs", fe.u_port_hold_chk.fall_windows,
+                   fe.u_port_hold_chk.rise_windows, env.resets);
+    expect_windows("the front end's outputs on the detector's reset", u_fe_hold.fall_windows,
+                   u_fe_hold.rise_windows, env.resets + env.det_resets);
+    expect_windows("the detector's outputs", det.u_port_hold_chk.fall_windows,
+                   det.u_port_hold_chk.rise_windows, env.resets + env.det_resets);
+    $display("STATS %s: port outputs of both blocks held from a fall or rise of rst_n to the next edge in %0d of %0d windows",
+             test_name,
+             hold_windows() - fe.u_port_hold_chk.failures - u_fe_hold.failures - det.u_port_hold_chk.failures,
+             hold_windows());
     if (env.det_sb.sectors_out == 0) ous_report::error("tb", "no sector came out of the detector");
     $display("STATS %s: %0d cycles, %0d front end sectors, %0d detector sectors, %0d bad",
              test_name, env.fe.sb.cycle, env.fe.sb.tlast_seen, env.det_sb.sectors_out,

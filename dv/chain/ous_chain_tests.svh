@@ -366,14 +366,9 @@ class ous_chain_tests extends ous_tests;
     // Every reset seen and checked
     expect_equal(chain.det_resets, planned, "detector resets made");
     expect_equal(chain.det_sb.resets, chain.det_resets, "detector resets seen by its scoreboard");
-    expect_equal(chain.fall_windows, chain.det_resets, "fall windows checked");
-    expect_equal(chain.rise_windows, chain.det_resets, "rise windows checked");
     expect_equal(chain.first_checked, chain.det_resets + 1, "first sectors after a reset checked");
-    $display("STATS %s: %0d detector resets, %0d fall and %0d rise windows checked, %0d with an output change",
-             name, chain.det_resets, chain.fall_windows, chain.rise_windows, chain.window_errors);
-    $display("STATS %s: %0d beats taken at the edge entering reset, front end FIFO at most %0d beats",
-             name, chain.entering_beats, env.sb.pck.max_level);
-    expect_true(chain.fall_windows > 0, "no fall window checked");
+    $display("STATS %s: %0d detector resets, %0d beats taken at the edge entering reset, front end FIFO at most %0d beats",
+             name, chain.det_resets, chain.entering_beats, env.sb.pck.max_level);
     expect_true(data_bits > 0, "no data bit counted");
     if (data_bits == 0) return;
     ber = real'(det_errors) / real'(data_bits);

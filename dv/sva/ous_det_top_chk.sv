@@ -230,3 +230,13 @@ bind ous_det ous_det_top_chk u_det_top_chk (
     .apb_pready   (apb_pready),
     .irq          (irq)
 );
+
+bind ous_det ous_port_hold_chk #(
+    .WIDTH (119),
+    .FIELDS("s_axis_tready:1 m_axis_tvalid:1 m_axis_tdata:64 m_axis_tuser:9 m_axis_tkeep:8 m_axis_tlast:1 apb_pready:1 apb_prdata:32 apb_pslverr:1 irq:1")
+) u_port_hold_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .port_outputs({s_axis_tready, m_axis_tvalid, m_axis_tdata, m_axis_tuser, m_axis_tkeep,
+                   m_axis_tlast, apb_pready, apb_prdata, apb_pslverr, irq})
+);

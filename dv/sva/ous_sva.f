@@ -17,3 +17,4 @@ dv/sva/ous_tl_cov.sv
 dv/sva/ous_sm_cov.sv
 dv/sva/ous_pck_cov.sv
 dv/sva/ous_acq_cov.sv
+dv/sva/ous_port_hold_chk.sv

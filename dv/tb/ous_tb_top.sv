@@ -115,86 +115,10 @@ module ous_tb_top;
                         pready_only ? "in the first cycle after reset" : "in reset", bad));
   endfunction
 
-  // Every fall of rst_n between rising edges: no port output may move until
-  // the next rising edge. The reference is the outputs as they settled after
-  // the last edge, so a change in the time step of the fall is caught too.
-  wire [121:0] port_outputs = {
-    axis.tvalid,
-    axis.tdata,
-    axis.tuser,
-    axis.tkeep,
-    axis.tlast,
-    axis.tdest,
-    apb.pready,
-    apb.prdata,
-    apb.pslverr,
-    sys.irq
-  };
-  logic [121:0] settled_outputs;
-  logic [121:0] fall_reference;
-  realtime settled_at = -1.0;
-  realtime fall_at = 0.0;
-  bit fall_window = 1'b0;
-  int fall_windows = 0;
-  int fall_moved = 0;
-  bit window_moved = 1'b0;
-
-  always @(posedge clk) begin
-    if (fall_window) begin
-      if (port_outputs !== fall_reference && !window_moved) begin
-        fall_moved++;
-        ous_report::error("reset", $sformatf(
-                          "outputs moved between the fall of rst_n at %0.2f ns and the next edge:%s",
-                          fall_at, output_diff(fall_reference, port_outputs)));
-      end
-      fall_window = 1'b0;
-    end
-    #0.05;
-    settled_outputs = port_outputs;
-    settled_at = $realtime;
-  end
-
-  always @(negedge sys.rst_n) begin
-    if (settled_at >= 0.0 && $realtime > settled_at && !fall_window) begin
-      fall_window = 1'b1;
-      fall_at = $realtime;
-      fall_reference = settled_outputs;
-      window_moved = 1'b0;
-      fall_windows++;
-    end
-  end
-
-  always @(port_outputs) begin
-    if (fall_window && port_outputs !== fall_reference) begin
-      if (!window_moved) fall_moved++;
-      window_moved = 1'b1;
-      ous_report::error("reset", $sformatf(
-                        "outputs moved at %0.2f ns, %0.2f ns after rst_n fell, before the next edge:%s",
-                        $realtime, $realtime - fall_at, output_diff(fall_reference, port_outputs)));
-    end
-  end
-
-  function automatic string output_diff(logic [121:0] was, logic [121:0] now);
-    string names[10];
-    int widths[10];
-    logic [121:0] mask;
-    logic [121:0] old_field;
-    logic [121:0] new_field;
-    string text;
-    int lsb;
-    names = '{"TVALID", "TDATA", "TUSER", "TKEEP", "TLAST", "TDEST", "PREADY", "PRDATA", "PSLVERR", "irq"};
-    widths = '{1, 64, 9, 8, 1, 4, 1, 32, 1, 1};
-    text = "";
-    lsb = 122;
-    foreach (names[i]) begin
-      lsb -= widths[i];
-      mask = (122'(1) << widths[i]) - 122'(1);
-      old_field = (was >> lsb) & mask;
-      new_field = (now >> lsb) & mask;
-      if (old_field !== new_field) text = {text, $sformatf(" %s %0h to %0h", names[i], old_field, new_field)};
-    end
-    return text;
-  endfunction
+  // Port outputs hold from a fall or rise of rst_n between edges to the
+  // next rising edge, in the bound ous_port_hold_chk
+  always @(dut.u_port_hold_chk.failures)
+    if (dut.u_port_hold_chk.failures > 0) ous_report::error("reset", dut.u_port_hold_chk.message);
 
   // Cycle watchdog
   longint watchdog_cycles = 200000;
@@ -226,11 +150,15 @@ module ous_tb_top;
              env.sb.ctl.apb_transfers, tests.checks);
     if (reset_entries == 0 || reset_samples == 0)
       ous_report::error("tb", "the logic never entered reset");
-    if (fall_windows == 0) ous_report::error("tb", "no fall of rst_n between clock edges was checked");
+    if (dut.u_port_hold_chk.fall_windows == 0)
+      ous_report::error("tb", "no fall of rst_n between clock edges was checked");
     $display("STATS %s: %0d entries into reset, outputs checked at %0d points in reset, %0d accesses under way in reset completed after %0d wait cycles in all",
              test_name, reset_entries, reset_samples, env.sb.ctl.apb_crossed, env.sb.ctl.apb_crossed_waits);
-    $display("STATS %s: %0d falls of rst_n between edges, outputs held until the next edge in %0d",
-             test_name, fall_windows, fall_windows - fall_moved);
+    $display("STATS %s: %0d falls of rst_n between edges, outputs held until the next edge in %0d; %0d rises, held in %0d",
+             test_name, dut.u_port_hold_chk.fall_windows,
+             dut.u_port_hold_chk.fall_windows - dut.u_port_hold_chk.fall_failures,
+             dut.u_port_hold_chk.rise_windows,
+             dut.u_port_hold_chk.rise_windows - dut.u_port_hold_chk.rise_failures);
     $display("STATS %s: %0d marks, %0d misses, %0d hold beats, %0d step clamps, %0d zone errors",
              test_name, env.sb.found_events, env.sb.miss_events, env.sb.hold_events,
              env.sb.sat_events, env.sb.ctl.zone_errors);

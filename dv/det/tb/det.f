@@ -1,6 +1,7 @@
 -f rtl/ous_det.f
 +incdir+rtl/include
 +incdir+dv/det/tb
+dv/sva/ous_port_hold_chk.sv
 -f dv/sva/ous_det_sva.f
 dv/tb/ous_sys_if.sv
 dv/tb/ous_apb_if.sv

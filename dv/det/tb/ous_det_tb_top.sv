@@ -68,84 +68,10 @@ module ous_det_tb_top;
     $asserton(0, dut);
   end
 
-  // Port outputs hold from a fall of rst_n between edges to the next rising edge
-  localparam realtime HOLD_MARGIN = 0.05;
-
-  typedef struct packed {
-    logic        s_axis_tready;
-    logic        m_axis_tvalid;
-    logic [63:0] m_axis_tdata;
-    logic [8:0]  m_axis_tuser;
-    logic [7:0]  m_axis_tkeep;
-    logic        m_axis_tlast;
-    logic        apb_pready;
-    logic [31:0] apb_prdata;
-    logic        apb_pslverr;
-    logic        irq;
-  } port_outputs_t;
-
-  port_outputs_t outputs_now;
-  port_outputs_t outputs_at_fall;
-  assign outputs_now = '{
-          s_axis_tready: in_axis.tready,
-          m_axis_tvalid: out_axis.tvalid,
-          m_axis_tdata: out_axis.tdata,
-          m_axis_tuser: out_axis.tuser,
-          m_axis_tkeep: out_axis.tkeep,
-          m_axis_tlast: out_axis.tlast,
-          apb_pready: apb.pready,
-          apb_prdata: apb.prdata,
-          apb_pslverr: apb.pslverr,
-          irq: sys.irq
-      };
-
-  realtime last_rise = 0.0;
-  realtime hold_end = 0.0;
-  int hold_windows = 0;
-  int hold_failures = 0;
-  bit hold_failed;
-
-  always @(posedge clk) last_rise = $realtime;
-
-  function automatic string changed_outputs(port_outputs_t held, port_outputs_t now);
-    string names;
-    names = "";
-    if (now.s_axis_tready !== held.s_axis_tready) names = {names, " s_axis_tready"};
-    if (now.m_axis_tvalid !== held.m_axis_tvalid) names = {names, " m_axis_tvalid"};
-    if (now.m_axis_tdata !== held.m_axis_tdata) names = {names, " m_axis_tdata"};
-    if (now.m_axis_tuser !== held.m_axis_tuser) names = {names, " m_axis_tuser"};
-    if (now.m_axis_tkeep !== held.m_axis_tkeep) names = {names, " m_axis_tkeep"};
-    if (now.m_axis_tlast !== held.m_axis_tlast) names = {names, " m_axis_tlast"};
-    if (now.apb_pready !== held.apb_pready) names = {names, " apb_pready"};
-    if (now.apb_prdata !== held.apb_prdata) names = {names, " apb_prdata"};
-    if (now.apb_pslverr !== held.apb_pslverr) names = {names, " apb_pslverr"};
-    if (now.irq !== held.irq) names = {names, " irq"};
-    return names;
-  endfunction
-
-  function automatic void check_hold();
-    if (outputs_now === outputs_at_fall || hold_failed) return;
-    hold_failed = 1'b1;
-    hold_failures++;
-    ous_det_report::error("reset", $sformatf(
-                          "port outputs changed at %.1f ns, after rst_n fell and before the edge at %.1f ns:%s",
-                          $realtime, hold_end, changed_outputs(outputs_at_fall, outputs_now)));
-  endfunction
-
-  // The window closes just before the edge, so a change made by the edge
-  // itself never counts, whatever order the simulator runs the two in
-  always @(negedge sys.rst_n) begin
-    if ($realtime > last_rise && $realtime < last_rise + CLOCK_PERIOD - HOLD_MARGIN) begin
-      outputs_at_fall = outputs_now;
-      hold_end = last_rise + CLOCK_PERIOD;
-      hold_failed = 1'b0;
-      #(hold_end - HOLD_MARGIN - $realtime);
-      check_hold();
-      hold_windows++;
-    end
-  end
-
-  always @(outputs_now) if ($realtime < hold_end - HOLD_MARGIN) check_hold();
+  // Port outputs hold from a fall or rise of rst_n between edges to the
+  // next rising edge, in the bound ous_port_hold_chk
+  always @(dut.u_port_hold_chk.failures)
+    if (dut.u_port_hold_chk.failures > 0) ous_det_report::error("reset", dut.u_port_hold_chk.message);
 
   longint watchdog_cycles = 400000;
   initial begin
@@ -173,8 +99,9 @@ module ous_det_tb_top;
     env.sb.final_check();
     env.sb.print_cover(test_name);
     $display("MEASURE %s seed %0d: port outputs held from the fall of rst_n to the next edge in %0d of %0d windows",
-             test_name, seed, hold_windows - hold_failures, hold_windows);
-    if (hold_windows == 0)
+             test_name, seed, dut.u_port_hold_chk.fall_windows - dut.u_port_hold_chk.fall_failures,
+             dut.u_port_hold_chk.fall_windows);
+    if (dut.u_port_hold_chk.fall_windows == 0)
       ous_det_report::error("reset", "no fall of rst_n between edges was checked");
     if (tests.checks == 0) ous_det_report::error("tb", "the test made no check of its own");
     if (env.sb.sectors_out == 0 && test_name != "regs")
