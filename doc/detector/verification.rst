@@ -104,8 +104,10 @@ that checked none fails.
 Bound checker
 ~~~~~~~~~~~~~
 
-``ous_det_top_chk`` is bound to ``ous_det`` and sees its ports only:
+``ous_det_top_chk`` is bound to ``ous_det`` and sees its ports and the
+synchronized reset ``det_rst_n``:
 
+- ``det_rst_n`` follows ``rst_n`` as sampled two rising edges before;
 - in reset and in the first cycle after it, TREADY, TVALID, TLAST,
   PREADY and ``irq`` are low;
 - a beat on either stream holds until it transfers;

@@ -2,6 +2,7 @@
 module ous_det_top_chk (
     clk,
     rst_n,
+    det_rst_n,
     s_axis_tvalid,
     s_axis_tready,
     s_axis_tdata,
@@ -29,6 +30,7 @@ module ous_det_top_chk (
 
   input logic clk;
   input logic rst_n;
+  input logic det_rst_n;
   input logic s_axis_tvalid;
   input logic s_axis_tready;
   input logic [BEAT_W-1:0] s_axis_tdata;
@@ -45,23 +47,14 @@ module ous_det_top_chk (
   input logic apb_pready;
   input logic irq;
 
-  // Reset as the logic sees it. Both stages sample rst_n on every rising
-  // edge, so the logic is in reset from the second edge after the fall to
-  // the second edge after the rise, and the ports stay quiet one cycle more.
-  // The properties follow this reset rather than rst_n itself, which is
-  // low one edge earlier and may be low for a single edge.
-  logic rst_meta;
-  logic rst_sync;
+  // The properties follow the logic's own reset (det_rst_n) rather than
+  // rst_n, which is low one edge earlier and may be low for a single edge.
+  // The ports stay quiet one cycle after it rises.
   logic rst_after;
-
-  always @(posedge clk) begin
-    rst_meta  <= rst_n;
-    rst_sync  <= rst_meta;
-    rst_after <= rst_sync;
-  end
+  always @(posedge clk) rst_after <= det_rst_n;
 
   logic quiet;
-  assign quiet = !(rst_sync && rst_after);
+  assign quiet = !(det_rst_n && rst_after);
 
   // Lane masks of the output beat
   logic [BEAT_W-1:0] keep_mask_data;
@@ -98,10 +91,11 @@ module ous_det_top_chk (
   bit order_bad;
   bit first_bad;
 
-  // Cleared from the edge at which the logic enters reset, so a transfer
-  // taken there is lost with the sectors in flight
+  // Cleared in reset. A transfer taken at the edge that enters reset is
+  // counted there and lost with the sectors in flight at the next edge,
+  // and a mismatch it makes is never seen, as the checks are off in reset.
   always @(posedge clk) begin
-    if (!rst_meta) begin
+    if (!det_rst_n) begin
       in_bauds  <= 0;
       in_beats  <= 0;
       out_bauds <= 0;
@@ -144,18 +138,23 @@ module ous_det_top_chk (
     end
   end
 
-  // Reset: no transfer accepted or offered in reset and the cycle after
+  // Reset: the logic enters and leaves reset at the second edge after
+  // rst_n falls or rises, and no transfer is accepted or offered in reset
+  // and the cycle after
+  a_rst_sync :
+  assert property (@(posedge clk) det_rst_n === $past(rst_n, 2));
+
   a_quiet_in_reset :
   assert property (@(posedge clk) quiet |-> !s_axis_tready && !m_axis_tvalid && !m_axis_tlast &&
                    !apb_pready && !irq);
 
   // Input handshake, kept by the source
   a_in_valid_held :
-  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
+  assert property (@(posedge clk) disable iff (det_rst_n !== 1'b1)
       s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid);
 
   a_in_payload_stable :
-  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
+  assert property (@(posedge clk) disable iff (det_rst_n !== 1'b1)
       s_axis_tvalid && !s_axis_tready |=> $stable(
       {s_axis_tdata, s_axis_tuser, s_axis_tkeep, s_axis_tlast, s_axis_tdest}
   ));
@@ -168,35 +167,35 @@ module ous_det_top_chk (
   assert property (@(posedge clk) rst_n |-> !$isunknown(m_axis_tvalid));
 
   a_out_valid_held :
-  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
+  assert property (@(posedge clk) disable iff (det_rst_n !== 1'b1)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid);
 
   a_out_payload_stable :
-  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
+  assert property (@(posedge clk) disable iff (det_rst_n !== 1'b1)
       m_axis_tvalid && !m_axis_tready |=> $stable(
       {m_axis_tdata, m_axis_tuser, m_axis_tkeep, m_axis_tlast}
   ));
 
   // Output beat format
   a_out_keep_contiguous :
-  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
+  assert property (@(posedge clk) disable iff (det_rst_n !== 1'b1)
       m_axis_tvalid |-> ((m_axis_tkeep + 1'b1) & m_axis_tkeep) == '0);
 
   a_out_keep_full :
-  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
+  assert property (@(posedge clk) disable iff (det_rst_n !== 1'b1)
       m_axis_tvalid && !m_axis_tlast |-> &m_axis_tkeep);
 
   a_out_lanes_clear :
-  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
+  assert property (@(posedge clk) disable iff (det_rst_n !== 1'b1)
       m_axis_tvalid |-> (m_axis_tdata & ~keep_mask_data) == '0 &&
       (m_axis_tuser[LANES-1:0] & ~m_axis_tkeep) == '0);
 
   a_out_bad_on_last :
-  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
+  assert property (@(posedge clk) disable iff (det_rst_n !== 1'b1)
       m_axis_tvalid && !m_axis_tlast |-> !m_axis_tuser[OUS_DET_BAD_BIT]);
 
   a_out_no_min_llr :
-  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1)
+  assert property (@(posedge clk) disable iff (det_rst_n !== 1'b1)
       m_axis_tvalid |-> !(m_axis_tdata[7:0] == 8'h80 || m_axis_tdata[15:8] == 8'h80 ||
                           m_axis_tdata[23:16] == 8'h80 || m_axis_tdata[31:24] == 8'h80 ||
                           m_axis_tdata[39:32] == 8'h80 || m_axis_tdata[47:40] == 8'h80 ||
@@ -204,16 +203,17 @@ module ous_det_top_chk (
 
   // Sectors: one out for every one in, same bauds and beats, in order
   a_sector_conserved :
-  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1) !order_bad);
+  assert property (@(posedge clk) disable iff (det_rst_n !== 1'b1) !order_bad);
 
   a_first_sector_bad :
-  assert property (@(posedge clk) disable iff (rst_sync !== 1'b1) !first_bad);
+  assert property (@(posedge clk) disable iff (det_rst_n !== 1'b1) !first_bad);
 
 endmodule
 
 bind ous_det ous_det_top_chk u_det_top_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .det_rst_n    (det_rst_n),
     .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
     .s_axis_tdata (s_axis_tdata),
