@@ -1,4 +1,4 @@
-// Top-level testbench on a netlist: no bound checkers, which need the RTL
+// Top-level testbench on a netlist: of the bound checkers only the one on the ports, which needs no RTL
 +incdir+rtl/include
 +incdir+dv/tb/model
 +incdir+dv/tb
@@ -13,3 +13,4 @@ dv/tb/ous_apb_if.sv
 dv/tb/ous_axis_if.sv
 dv/tb/ous_tb_pkg.sv
 dv/tb/ous_tb_top.sv
+dv/sva/ous_port_hold_chk.sv

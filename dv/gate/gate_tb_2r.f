@@ -1,4 +1,4 @@
-// Top-level testbench on the ous_2r netlist: no bound checkers, which need the RTL
+// Top-level testbench on the ous_2r netlist: of the bound checkers only the one on the ports, which needs no RTL
 +define+OUS_TB_2R
 +incdir+rtl/include
 +incdir+dv/tb/model
@@ -14,3 +14,4 @@ dv/tb/ous_apb_if.sv
 dv/tb/ous_axis_if.sv
 dv/tb/ous_tb_pkg.sv
 dv/tb/ous_tb_top.sv
+dv/sva/ous_port_hold_chk.sv
