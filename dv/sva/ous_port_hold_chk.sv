@@ -114,17 +114,12 @@ endmodule
 // testbench reads this file for the module alone, and both simulators skip
 // the bind to ous_1r, which is not in that design.
 `ifdef OUS_TB_2R
-bind ous_2r ous_port_hold_chk #(
-    .WIDTH (122),
-    .FIELDS("axis_tvalid:1 axis_tdata:64 axis_tuser:9 axis_tkeep:8 axis_tlast:1 axis_tdest:4 apb_pready:1 apb_prdata:32 apb_pslverr:1 irq:1")
-) u_port_hold_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .port_outputs({axis_tvalid, axis_tdata, axis_tuser, axis_tkeep, axis_tlast, axis_tdest,
-                   apb_pready, apb_prdata, apb_pslverr, irq})
-);
+`define OUS_HOLD_TOP ous_2r
 `else
-bind ous_1r ous_port_hold_chk #(
+`define OUS_HOLD_TOP ous_1r
+`endif
+
+bind `OUS_HOLD_TOP ous_port_hold_chk #(
     .WIDTH (122),
     .FIELDS("axis_tvalid:1 axis_tdata:64 axis_tuser:9 axis_tkeep:8 axis_tlast:1 axis_tdest:4 apb_pready:1 apb_prdata:32 apb_pslverr:1 irq:1")
 ) u_port_hold_chk (
@@ -133,4 +128,5 @@ bind ous_1r ous_port_hold_chk #(
     .port_outputs({axis_tvalid, axis_tdata, axis_tuser, axis_tkeep, axis_tlast, axis_tdest,
                    apb_pready, apb_prdata, apb_pslverr, irq})
 );
-`endif
+
+`undef OUS_HOLD_TOP
