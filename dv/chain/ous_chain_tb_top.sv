@@ -130,17 +130,15 @@ module ous_chain_tb_top;
   string test_name = "chain";
   int unsigned seed = 1;
 
-  // Both resets together: two edges with rst_n high, then the fall. The
-  // bound checkers stay off until the logic has entered reset.
-  localparam realtime RESET_FALL = 4.7;
+  // Both resets start released, and env.reset() makes their first fall.
+  // The bound checkers stay off until the logic has entered reset, two
+  // rising edges after that fall.
   initial begin
     $assertoff(0, fe);
     $assertoff(0, det);
     sys.rst_n = 1'b1;
     det_sys.rst_n = 1'b1;
-    #(RESET_FALL);
-    sys.rst_n = 1'b0;
-    det_sys.rst_n = 1'b0;
+    @(negedge sys.rst_n);
     repeat (2) @(posedge clk);
     #0.1;
     $asserton(0, fe);
