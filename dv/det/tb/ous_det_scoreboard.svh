@@ -507,15 +507,15 @@ class ous_det_scoreboard;
 
   function void monitor_output();
     ous_det_beat b;
+    b = new();
+    b.data = out_vif.mon_cb.tdata;
+    b.user = out_vif.mon_cb.tuser;
+    b.keep = out_vif.mon_cb.tkeep;
+    b.last = out_vif.mon_cb.tlast;
 
     // A beat offered holds until it transfers, up to the edge that puts the
     // logic in reset
     if (out_offered != null) begin
-      b = new();
-      b.data = out_vif.mon_cb.tdata;
-      b.user = out_vif.mon_cb.tuser;
-      b.keep = out_vif.mon_cb.tkeep;
-      b.last = out_vif.mon_cb.tlast;
       if (out_vif.mon_cb.tvalid !== 1'b1 || !b.same(out_offered))
         ous_det_report::error("sb", $sformatf(
                               "output beat %s withdrawn or changed before it transferred",
@@ -523,26 +523,15 @@ class ous_det_scoreboard;
                               ));
       out_offered = null;
     end
-    if (out_vif.mon_cb.tvalid === 1'b1 && out_vif.mon_cb.tready !== 1'b1) begin
-      out_offered = new();
-      out_offered.data = out_vif.mon_cb.tdata;
-      out_offered.user = out_vif.mon_cb.tuser;
-      out_offered.keep = out_vif.mon_cb.tkeep;
-      out_offered.last = out_vif.mon_cb.tlast;
-    end
 
     if (out_vif.mon_cb.tvalid === 1'b1 && out_vif.mon_cb.tready !== 1'b1) begin
+      out_offered = b;
       out_stall_run++;
       if (out_stall_run == 4 * OUS_DET_OUT_DEPTH) hit("output stall longer than the output FIFO");
     end else out_stall_run = 0;
     if (out_vif.mon_cb.tvalid === 1'b1 && out_vif.mon_cb.tlast === 1'b1 && out_tlast_valid < 0)
       out_tlast_valid = cycle;
     if (!(out_vif.mon_cb.tvalid === 1'b1 && out_vif.mon_cb.tready === 1'b1)) return;
-    b = new();
-    b.data = out_vif.mon_cb.tdata;
-    b.user = out_vif.mon_cb.tuser;
-    b.keep = out_vif.mon_cb.tkeep;
-    b.last = out_vif.mon_cb.tlast;
     beats_out++;
     out_beats.push_back(b);
     if (dump_fd != 0) $fdisplay(dump_fd, "O %s", b.image());
