@@ -133,8 +133,8 @@ mutants-find:
 # start bit first shows
 .PHONY: mutant-prove
 mutant-prove:
-	@python3 scripts/mutants.py prove $(ID) $(if $(VALID),--valid $(VALID)) \
-	  $(if $(START),--start $(START) --undefined $(UNDEFINED))
+	@python3 scripts/mutant_prove.py $(ID) $(if $(VALID),--valid $(VALID)) \
+	  $(if $(START),--start $(START) --undefined $(UNDEFINED)) $(PROVE_ARGS)
 
 # RAM wrappers on the platform macros' simulation models
 include dv/macro/macro.mk
@@ -165,7 +165,8 @@ mutants-det:
 # Equivalence proof of one detector row: make mutant-prove-det ID=n
 .PHONY: mutant-prove-det
 mutant-prove-det:
-	@python3 scripts/mutants.py --table $(DET_MUTANT_TABLE) prove $(ID) $(if $(VALID),--valid $(VALID))
+	@python3 scripts/mutant_prove.py --table $(DET_MUTANT_TABLE) $(ID) $(if $(VALID),--valid $(VALID)) \
+	  $(if $(START),--start $(START) --undefined $(UNDEFINED)) $(PROVE_ARGS)
 
 CI_TARGETS += test-det targets-det test-det-model test-det-eng test-det-in test-det-ctl mutants-det
 test: test-det targets-det test-det-model test-det-eng test-det-in test-det-ctl
