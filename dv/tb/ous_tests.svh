@@ -1484,6 +1484,70 @@ class ous_tests;
     expect_true(at_access >= 2, $sformatf("%0d pulses fell in an access phase", at_access));
   endtask
 
+  // ---------------------------------------------------------------------
+  // Resets while loop results are in flight, each followed by the earliest
+  // good sector that the staging allows
+
+  // The commit goes out in the first cycle after reset, and the gate rises
+  // as soon as the staging holds the zone again. The zone words stay in the
+  // bank that the first commit made live, so each commit after a reset makes
+  // that bank live again.
+  task sector_after_reset(int round);
+    bit [31:0] info;
+    bit [31:0] status;
+    bit ok;
+    int n;
+    n = env.sb.rx.size();
+    env.regs.commit(0);
+    env.regs.wait_copy_done(ok);
+    env.regs.wait_staged(0, ok);
+    env.adc.queue.delete();
+    queue_random(110, 0);
+    env.gate.pulse(100);
+    env.drain();
+    sector_report(info, status);
+    expect_true(env.sb.rx.size() == n + 1 && !env.sb.rx[n].bad && env.sb.rx[n].count() > 0,
+                $sformatf("round %0d: one good sector after the reset, %0d received",
+                          round, env.sb.rx.size() - n));
+    expect_true(status[OUS_ST_FREQ_LIM], $sformatf("round %0d: the loop never reached FREQ_LIM", round));
+  endtask
+
+  task t_reset_loop();
+    ous_zone_cfg cfg;
+    cfg = new();
+    cfg.transparent(STEP_200);
+    cfg.handoff = 16'd0;
+    cfg.kp[0] = 5'd4;
+    cfg.ki[0] = 5'd8;
+    cfg.gear1 = 16'hFFFF;
+    cfg.gear2 = 16'hFFFF;
+    cfg.freq_limit = 16'h0040;
+    cfg.freq_limit_on = 1'b1;
+    install_zone(0, cfg);
+    env.select_zone(0);
+    env.sink.set_random(80, 5, 5, 30);
+    for (int round = 0; round < 8; round++) begin
+      // Tracking from the first beat, so results are in flight at the reset
+      queue_random(260, 0);
+      env.gate.set_gate(1'b1);
+      env.cycles($urandom_range(45, 150));
+
+      // Even rounds hold rst_n low over several edges, odd ones over one
+      if (round % 2 == 0) begin
+        env.reset_assert();
+        env.gate.set_gate(1'b0);
+        env.cycles($urandom_range(0, 3));
+        env.reset_release();
+      end else begin
+        env.gate.set_gate(1'b0);
+        @(posedge env.sys_vif.clk);
+        #($urandom_range(2, 28) / 10.0);
+        env.reset_pulse();
+      end
+      sector_after_reset(round);
+    end
+  endtask
+
   // Random initial state, then reset and ordinary traffic
   task t_random_init();
     bit [31:0] v;
@@ -1735,6 +1799,7 @@ class ous_tests;
       "status_timing": t_status_timing();
       "reset_mid": t_reset_mid();
       "reset_pulse": t_reset_pulse();
+      "reset_loop": t_reset_loop();
       "random_init": t_random_init();
       "phase_clamp": t_phase_clamp();
       "loop_latency": t_loop_latency();

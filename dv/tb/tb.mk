@@ -16,7 +16,7 @@ TB_RUNS := regs:1 zero_phase:2 seven:3 sync_window:4 sync_end:5 osr125:6 osr200:
 	close_hole:24 status_timing:25 lms_regs:41 lms_pw50:42 lms_pw50:43 lms_hold:44 lms_off:45 lms_zone:46 \
 	acq_latency:41 acq_jump:42 acq_hold:43 acq_asperity:44 acq_gap:45 acq_half:46 acq_none:47 \
 	acq_short:48 acq_fields:49 acq_timing:50 nco_steps:61 nco_handoff:62 nco_freq_limit:63 \
-	tdest_zones:64 reset_pulse:71
+	tdest_zones:64 reset_pulse:71 reset_loop:73
 TB_RAND_RUNS := random_init:31 random_init:40
 TB_RUNS += cover_zones:61
 
@@ -31,7 +31,7 @@ TB2_OWN_RUNS := offsets:41 offset_wrap:42 lane7_offset:43 asperity_one:44 lookah
 TB2_RUNS := $(TB2_OWN_RUNS) regs:1 zero_phase:2 seven:3 osr125:6 osr333:8 phase_clamp:15 \
 	loop_latency:16 hold:20 random:17 reset_mid:14 acq_timing:50 nco_steps:61 nco_handoff:62 \
 	nco_freq_limit:63 acq_hold:43 acq_latency:41 acq_half:46 acq_asperity:44 lms_regs:41 \
-	tdest_zones:64 reset_pulse:72
+	tdest_zones:64 reset_pulse:72 reset_loop:74
 TB2_RUNS += cover_zones:61
 TB2_RAND_RUNS := random_init:31
 TB2_FULL_RUNS := $(TB2_RUNS) sync_window:4 sync_end:5 osr200:7 osr_switch:9 conflicts:10 \
