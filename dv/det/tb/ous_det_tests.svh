@@ -92,6 +92,7 @@ class ous_det_tests;
       "invalid_prof": invalid_prof();
       "reset_mid": reset_mid();
       "reset_pulse": reset_pulse();
+      "reset_first": reset_first();
       "random_init": random_traffic();
       "random": random_traffic();
       "irq_status": irq_status();
@@ -379,6 +380,37 @@ class ous_det_tests;
     expect_cover("APB access in the first cycle after reset");
     expect_cover("stream beat offered in the first cycle after reset");
     expect_cover("reset with sectors in flight");
+  endtask
+
+  // After each reset, over one edge or several, a short sector comes
+  // first. Its TLAST beat carries the only window's bauds, starts the
+  // sector's last window or closes the sector with TKEEP 0, and one of the
+  // sectors is empty. In half the rounds the profile is committed again in
+  // the first cycle after reset, which makes the bank of the first load
+  // live again. In the others the first sector runs on the invalid profile
+  // and the profile is loaded anew behind it.
+  task reset_first();
+    int lengths[$] = '{1, 8, 129, 136, 128, 0, 5, 257, 256, 3, 384, 7};
+    setup_profiles(1);
+    env.sink.set_random(70, 2, 5, 40);
+    foreach (lengths[n]) begin
+      longint count_before;
+      env.reset(n % 2 ? 1 : 4);
+      count_before = env.sb.sectors_out;
+      if (n % 4 < 2) begin
+        env.apb.write(OUS_DET_REG_PROF_COMMIT, 32'h0);
+        env.send(sector(lengths[n]));
+      end else begin
+        env.send(sector(lengths[n]));
+        env.load_random_profile(0);
+      end
+      env.send(sector($urandom_range(300, 1)));
+      env.drain();
+      expect_equal(env.sb.sectors_out - count_before, 2,
+                   $sformatf("sectors out after reset %0d, %0d bauds first", n, lengths[n]));
+    end
+    env.sink.set_random(100);
+    expect_equal(env.sb.first_sectors, lengths.size(), "first sectors after a reset, each closed bad");
   endtask
 
   // One-cycle rst_n pulses in mid-sector on both streams with output
