@@ -11,7 +11,11 @@ DET_ENG_RUNS := random:1 random:2 random:3 lengths:4 lengths:14 stall:5 stall:15
 	cancel:7 cancel:17 schedule:8
 DET_ENG_RAND_RUNS := random:21 stall:22 sets:23 schedule:24 reset:25
 
+# DET_ENG_TRACE=1 writes a port trace beside each run's log
+DET_ENG_TRACE ?=
+DET_ENG_TRACE_ARG = $(if $(DET_ENG_TRACE),+TRACE=$$log.trace)
+
 .PHONY: test-det-eng
 
 test-det-eng:
-	$(call det_unit_suite,$(DET_ENG_BUILD),$(DET_ENG_FILES),$(DET_ENG_TOP),ous_det_eng,$(DET_ENG_RUNS),$(DET_ENG_RAND_RUNS),+WINDOWS=$(DET_ENG_WINDOWS))
+	$(call det_unit_suite,$(DET_ENG_BUILD),$(DET_ENG_FILES),$(DET_ENG_TOP),ous_det_eng,$(DET_ENG_RUNS),$(DET_ENG_RAND_RUNS),+WINDOWS=$(DET_ENG_WINDOWS) $(DET_ENG_TRACE_ARG))

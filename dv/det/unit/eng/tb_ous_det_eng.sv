@@ -81,6 +81,30 @@ module tb_ous_det_eng;
     forever #1.5 clk = ~clk;
   end
 
+  // Port trace, one line for each rising edge with the values it samples
+  int trace_fd;
+
+  initial begin
+    string trace_path;
+    longint edge_count;
+    trace_fd = 0;
+    edge_count = 0;
+    if ($value$plusargs("TRACE=%s", trace_path)) begin
+      trace_fd = $fopen(trace_path, "w");
+      if (trace_fd == 0) $fatal(1, "cannot open trace file %s", trace_path);
+      forever begin
+        @(posedge clk);
+        $fwrite(trace_fd, "%0d %b | %b %b %0d %h %0d %0d %b %0d | %b%b%b%b%b%b%b %h %0d\n", edge_count,
+                rst_n, eng_take, eng_ob_valid, eng_ob_rows, eng_ob_data, eng_ob_len, eng_ob_tail,
+                eng_ob_last, eng_ob_sat, cap_we, win_open, win_close, win_cancel, out_ob_pop,
+                out_ob_release, win_zero, ctl_set_ready, cap_ofs);
+        edge_count++;
+      end
+    end
+  end
+
+  final if (trace_fd != 0) $fclose(trace_fd);
+
   string test_name;
   int errors;
   longint cycle;
