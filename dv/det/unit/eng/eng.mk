@@ -8,8 +8,8 @@ DET_ENG_WINDOWS ?= 160
 
 # test:seed pairs, the second list from a random register state
 DET_ENG_RUNS := random:1 random:2 random:3 lengths:4 lengths:14 stall:5 stall:15 sets:6 sets:16 reset:9 reset:19 \
-	cancel:7 cancel:17 schedule:8
-DET_ENG_RAND_RUNS := random:21 stall:22 sets:23 schedule:24 reset:25
+	cancel:7 cancel:17 schedule:8 reset_any:10
+DET_ENG_RAND_RUNS := random:21 stall:22 sets:23 schedule:24 reset:25 reset_any:26
 
 # DET_ENG_TRACE=1 writes a port trace beside each run's log
 DET_ENG_TRACE ?=

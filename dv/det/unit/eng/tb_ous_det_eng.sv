@@ -559,7 +559,11 @@ module tb_ous_det_eng;
   // own reset does
   int n_dropped;
   int n_resets;
+  int n_single;
+  int n_early;
   bit reset_seen;
+  bit early_open;
+  bit opened_early;
 
   task automatic bench_reset();
     n_dropped += flight.size();
@@ -588,12 +592,30 @@ module tb_ous_det_eng;
   always @(posedge clk) begin
     if (running && rst_n !== 1'b1) begin
       bench_reset();
+      opened_early = 1'b0;
+
+      // Open a window with the first beat after reset, at the last edge
+      // that still sees rst_n low
+      if (early_open && jobs.size() > 0) begin
+        int opens;
+        opens = n_windows;
+        idle_left = 0;
+        in_step();
+        set_step();
+        opened_early = (n_windows != opens);
+        if (opened_early) n_early++;
+      end
       cycle++;
     end else if (running) begin
       if (reset_seen) begin
         reset_seen = 1'b0;
-        if (eng_take !== 1'b1 || eng_ob_valid !== 1'b0)
-          fail($sformatf("eng_take %b eng_ob_valid %b after reset", eng_take, eng_ob_valid));
+        if (eng_take !== !opened_early || eng_ob_valid !== 1'b0)
+          fail($sformatf(
+               "eng_take %b eng_ob_valid %b after reset, %s",
+               eng_take,
+               eng_ob_valid,
+               opened_early ? "open seen" : "no open"
+               ));
       end
       out_step();
       monitor();
@@ -619,6 +641,34 @@ module tb_ous_det_eng;
     repeat ($urandom_range(3, 1)) @(posedge clk);
     #0.1 rst_n = 1'b1;
   endtask
+
+  // Short resets at any point, falling mid-cycle or just after an edge as
+  // the synchronizer's output does
+  task automatic reset_any();
+    int edges = $urandom_range(3, 1);
+    if ($urandom_range(1)) begin
+      @(negedge clk);
+      #0.6 rst_n = 1'b0;
+    end else begin
+      @(posedge clk);
+      #0.1 rst_n = 1'b0;
+    end
+    n_resets++;
+    if (edges == 1) n_single++;
+    repeat (edges - 1) @(posedge clk);
+    #0.2 early_open = 1'($urandom);
+    @(posedge clk);
+    #0.1 rst_n = 1'b1;
+    early_open = 1'b0;
+  endtask
+
+  function automatic int reset_gap();
+    case ($urandom_range(2))
+      0: return $urandom_range(40, 1);
+      1: return $urandom_range(400, 41);
+      default: return $urandom_range(2500, 401);
+    endcase
+  endfunction
 
   task automatic drain();
     while (!hung && (jobs.size() > 0 || in_state != InIdle || flight.size() > 0)) @(posedge clk);
@@ -692,6 +742,8 @@ module tb_ous_det_eng;
     open_to = -1;
     pop_q = 1'b0;
     last_progress = 0;
+    early_open = 1'b0;
+    opened_early = 1'b0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("WINDOWS=%d", windows)) windows = 160;
 
@@ -759,6 +811,15 @@ module tb_ous_det_eng;
           if (jobs.size() > 0) reset_pulse();
         end
       end
+      "reset_any": begin
+        stall_pct = 10;
+        stall_max = 200;
+        for (int i = 0; i < windows; i++) jobs.push_back(make_job(pick_kind(8)));
+        while (jobs.size() > 0 && !hung) begin
+          repeat (reset_gap()) @(posedge clk);
+          if (jobs.size() > 0) reset_any();
+        end
+      end
       "cancel": begin
         gap_pct  = 30;
         idle_max = 2;
@@ -794,12 +855,16 @@ module tb_ous_det_eng;
     $display("%s: %0d long stalls, %0d timed rows, %0d releases with the last pop, %0d cycles",
              test_name, n_long_stalls, n_timed, n_pop_release, cycle);
     $display("%s: %0d resets, %0d windows dropped by them", test_name, n_resets, n_dropped);
+    $display("%s: %0d resets over one edge, %0d windows opened in the first cycle after reset",
+             test_name, n_single, n_early);
     if (n_delivered == 0) fail("the run delivered no window");
     if (test_name == "schedule" && n_timed == 0) fail("the run timed no row");
     if (test_name == "sets" && n_ready_waits == 0) fail("no window waited for its set");
     if (test_name == "stall" && n_long_stalls == 0) fail("the run made no long stall");
     if (n_windows != n_delivered + n_cancel + n_dropped) fail("windows lost");
     if (test_name == "reset" && n_resets == 0) fail("the run made no reset");
+    if (test_name == "reset_any" && (n_single == 0 || n_early == 0))
+      fail("the run made no one-edge reset or no open in the first cycle after reset");
     if (errors == 0) $display("TEST PASSED %s", test_name);
     else $error("TEST FAILED %s with %0d mismatches", test_name, errors);
     $finish;
