@@ -28,7 +28,7 @@ CHAIN_TRAIN_SECTORS := 100
 define chain_one
 test=$${1%%:*}; seed=$${1##*:}; build=$$2; log=$$build/$$test-$$seed.log; \
 $(call sim_run,$(CHAIN_FILES),$(CHAIN_TOP),$$seed,+TEST=$$test +SEED=$$seed +SECTORS=$$3 \
-  +PW50=$(CHAIN_PW50) +SNR=$(CHAIN_SNR) +BER_LIMIT=$$4 +PROFILE=$(abspath $(CHAIN_PROFILE))) >$$log 2>&1; \
+  +PW50=$(CHAIN_PW50) +SNR=$(CHAIN_SNR) +BER_LIMIT=$$4 +PROFILE=$(abspath $(CHAIN_PROFILE)) $(port_trace)) >$$log 2>&1; \
 status=$$?; \
 if [ $$status -eq 0 ] && grep -q "^PASS $$test seed $$seed" $$log; then \
   echo "PASS $$test seed $$seed"; \

@@ -145,6 +145,29 @@ module ous_chain_tb_top;
     $asserton(0, det);
   end
 
+  // Port trace of both blocks for comparing two builds, off unless
+  // +PORT_TRACE=file
+  initial begin
+    string trace_path;
+    int trace_file;
+    if ($value$plusargs("PORT_TRACE=%s", trace_path)) begin
+      trace_file = $fopen(trace_path, "w");
+      forever begin
+        $fdisplay(trace_file, "%0t %b %b %h %b %b %h %h %h %b %h %b | %b %b %b %h %h %h %b %b %h %b %b",
+                  $realtime, fe.rst_n, fe.apb_pready, fe.apb_prdata, fe.apb_pslverr, fe.axis_tvalid,
+                  fe.axis_tdata, fe.axis_tuser, fe.axis_tkeep, fe.axis_tlast, fe.axis_tdest, fe.irq,
+                  det.rst_n, det.s_axis_tready, det.m_axis_tvalid, det.m_axis_tdata, det.m_axis_tuser,
+                  det.m_axis_tkeep, det.m_axis_tlast, det.apb_pready, det.apb_prdata,
+                  det.apb_pslverr, det.irq);
+        @(fe.rst_n or fe.apb_pready or fe.apb_prdata or fe.apb_pslverr or fe.axis_tvalid or
+          fe.axis_tdata or fe.axis_tuser or fe.axis_tkeep or fe.axis_tlast or fe.axis_tdest or
+          fe.irq or det.rst_n or det.s_axis_tready or det.m_axis_tvalid or det.m_axis_tdata or
+          det.m_axis_tuser or det.m_axis_tkeep or det.m_axis_tlast or det.apb_pready or
+          det.apb_prdata or det.apb_pslverr or det.irq);
+      end
+    end
+  end
+
   longint watchdog_cycles = 2000000;
   initial begin
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));

@@ -120,6 +120,25 @@ module ous_tb_top;
   always @(dut.u_port_hold_chk.failures)
     if (dut.u_port_hold_chk.failures > 0) ous_report::error("reset", dut.u_port_hold_chk.message);
 
+  // Port trace for comparing two builds, off unless +PORT_TRACE=file. Each
+  // change of an output or of rst_n is written with its time. Without the
+  // plusarg the block ends at time 0, so it costs nothing.
+  initial begin
+    string trace_path;
+    int trace_file;
+    if ($value$plusargs("PORT_TRACE=%s", trace_path)) begin
+      trace_file = $fopen(trace_path, "w");
+      forever begin
+        $fdisplay(trace_file, "%0t %b %b %h %b %b %h %h %h %b %h %b", $realtime, dut.rst_n,
+                  dut.apb_pready, dut.apb_prdata, dut.apb_pslverr, dut.axis_tvalid, dut.axis_tdata,
+                  dut.axis_tuser, dut.axis_tkeep, dut.axis_tlast, dut.axis_tdest, dut.irq);
+        @(dut.rst_n or dut.apb_pready or dut.apb_prdata or dut.apb_pslverr or dut.axis_tvalid or
+          dut.axis_tdata or dut.axis_tuser or dut.axis_tkeep or dut.axis_tlast or dut.axis_tdest or
+          dut.irq);
+      end
+    end
+  end
+
   // Cycle watchdog
   longint watchdog_cycles = 200000;
   initial begin

@@ -38,15 +38,20 @@ TB2_FULL_RUNS := $(TB2_RUNS) sync_window:4 sync_end:5 osr200:7 osr_switch:9 conf
 	backpressure:11 long_stall:12 close_lost:13 random:18 seq_stress:1 copy_edges:19 \
 	step_sat:21 weak_sector:22 gain_limits:23 offsets:51 offset_wrap:52 random_2r:53 random_2r:54
 
+# PORT_TRACE=1 writes every port change of each run beside its log, so that
+# two builds can be compared run by run. The detector's and the chained
+# benches take it too.
+port_trace = $(if $(PORT_TRACE),+PORT_TRACE=$$build/$$test-$$seed.trc)
+
 # One run: prints its verdict line and leaves a log. Arguments: test:seed,
 # plain or rand, file list, log folder, design top.
 define tb_one
 test=$${1%%:*}; seed=$${1##*:}; mode=$$2; files=$$3; build=$$4; dut=$$5; \
 log=$$build/$$test-$$seed.log; \
 if [ "$$mode" = rand ]; then \
-  $(call sim_run_rand,$$files,$(TB_TOP),$$seed,$$dut,+TEST=$$test +SEED=$$seed) >$$log 2>&1; \
+  $(call sim_run_rand,$$files,$(TB_TOP),$$seed,$$dut,+TEST=$$test +SEED=$$seed $(port_trace)) >$$log 2>&1; \
 else \
-  $(call sim_run,$$files,$(TB_TOP),$$seed,+TEST=$$test +SEED=$$seed) >$$log 2>&1; \
+  $(call sim_run,$$files,$(TB_TOP),$$seed,+TEST=$$test +SEED=$$seed $(port_trace)) >$$log 2>&1; \
 fi; \
 status=$$?; \
 if [ $$status -eq 0 ] && grep -q "^PASS $$test seed $$seed" $$log; then \

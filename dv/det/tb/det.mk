@@ -34,9 +34,9 @@ define det_one
 test=$${1%%:*}; seed=$${1##*:}; mode=$$2; build=$$3; \
 log=$$build/$$test-$$seed.log; \
 if [ "$$mode" = rand ]; then \
-  $(call sim_run_rand,$(DET_FILES),$(DET_TOP),$$seed,$(DET_DUT),+TEST=$$test +SEED=$$seed) >$$log 2>&1; \
+  $(call sim_run_rand,$(DET_FILES),$(DET_TOP),$$seed,$(DET_DUT),+TEST=$$test +SEED=$$seed $(port_trace)) >$$log 2>&1; \
 else \
-  $(call sim_run,$(DET_FILES),$(DET_TOP),$$seed,+TEST=$$test +SEED=$$seed) >$$log 2>&1; \
+  $(call sim_run,$(DET_FILES),$(DET_TOP),$$seed,+TEST=$$test +SEED=$$seed $(port_trace)) >$$log 2>&1; \
 fi; \
 status=$$?; \
 if [ $$status -eq 0 ] && grep -q "^PASS $$test seed $$seed" $$log; then \

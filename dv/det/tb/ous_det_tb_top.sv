@@ -73,6 +73,24 @@ module ous_det_tb_top;
   always @(dut.u_port_hold_chk.failures)
     if (dut.u_port_hold_chk.failures > 0) ous_det_report::error("reset", dut.u_port_hold_chk.message);
 
+  // Port trace for comparing two builds, off unless +PORT_TRACE=file
+  initial begin
+    string trace_path;
+    int trace_file;
+    if ($value$plusargs("PORT_TRACE=%s", trace_path)) begin
+      trace_file = $fopen(trace_path, "w");
+      forever begin
+        $fdisplay(trace_file, "%0t %b %b %b %h %h %h %b %b %h %b %b", $realtime, dut.rst_n,
+                  dut.s_axis_tready, dut.m_axis_tvalid, dut.m_axis_tdata, dut.m_axis_tuser,
+                  dut.m_axis_tkeep, dut.m_axis_tlast, dut.apb_pready, dut.apb_prdata,
+                  dut.apb_pslverr, dut.irq);
+        @(dut.rst_n or dut.s_axis_tready or dut.m_axis_tvalid or dut.m_axis_tdata or
+          dut.m_axis_tuser or dut.m_axis_tkeep or dut.m_axis_tlast or dut.apb_pready or
+          dut.apb_prdata or dut.apb_pslverr or dut.irq);
+      end
+    end
+  end
+
   longint watchdog_cycles = 400000;
   initial begin
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
