@@ -360,6 +360,11 @@ reset_pulse    six one-cycle resets in the middle of sectors under random
                zone-table read; each drops its sector without TLAST, opens a
                zone-error sector and is followed by an exact sector, with an ID
                read in the first cycle after it
+reset_loop     eight resets, over several edges and over one in turn, in a sector
+               that tracks from its first beat, so loop results are in flight;
+               each is followed by a commit in the first cycle after reset and a
+               sector as soon as the staging holds the zone, which must be good
+               and reach FREQ_LIM
 random_init    a start from a random register state, control outputs checked from
                the edge at which the logic enters reset
 status_timing  every register with an internal event read back to back around
@@ -573,7 +578,7 @@ The ous_1r tests that ``test-top-2r`` runs on ``ous_2r`` are ``regs``,
 interpolator output to NCO), ``hold``, ``random``, ``reset_mid``,
 ``acq_timing``, ``nco_steps``, ``nco_handoff``, ``nco_freq_limit``,
 ``acq_hold``, ``acq_latency``, ``acq_half``, ``acq_asperity``,
-``lms_regs``, ``reset_pulse``, ``cover_zones`` and ``random_init``. ``test-top-2r-full`` adds
+``lms_regs``, ``reset_pulse``, ``reset_loop``, ``cover_zones`` and ``random_init``. ``test-top-2r-full`` adds
 the rest.
 
 Acquisition unit bench

@@ -149,6 +149,11 @@ reset_pulse           ten one-cycle resets inside a sector on both streams, with
                       phase of a register read, a table read or a write, and a
                       PROF_VALID read follows in the first cycle after reset when
                       the bus is free; the first sector after each reset is bad
+reset_first           twelve resets, over several edges and over one in turn, each
+                      followed by a short sector (0 to 8 bauds, 1 or 8 bauds past
+                      a window, or whole windows closed by TKEEP 0) and a random
+                      one; half the short sectors run on a profile committed in
+                      the first cycle after reset, the others on the invalid one
 random                60 sectors on profiles 0 to 4 (4 never committed) with malformed
                       beats, input gaps, output stalls and random register traffic
 random_init           ``random`` from a random register state
@@ -341,7 +346,7 @@ input beat taken at the edge entering reset  reset_pulse
 output beat taken at the edge entering reset reset_pulse
 APB transfer at the edge entering reset      reset_pulse
 APB access in the first cycle after reset    reset_mid, reset_pulse
-first sector after reset                     every test
+first sector after reset                     every test, reset_first
 ============================================ ================================
 
 Results
