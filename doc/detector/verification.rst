@@ -190,7 +190,7 @@ Make targets
 ======================== ==================================================================
 target                   what runs
 ======================== ==================================================================
-``test-det``             the model self-test and the 23 runs of ``DET_RUNS`` and
+``test-det``             the model self-test and the 24 runs of ``DET_RUNS`` and
                          ``DET_RAND_RUNS`` in the simulator, two at a time
 ``test-det-known``       the runs of ``DET_KNOWN_RUNS``, which fail today (known
                          issues), outside CI
