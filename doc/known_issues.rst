@@ -244,16 +244,19 @@ Soft detector
   DET_SHORT_SECTORS=300 DET_SHORT_BAUDS=4128 DET_SEED=7``, the 15 of the
   CI set, and the 1,000 of the chained run (``make test-chain-full``).
   The bit error rate figures are of the Python bit-true model.
-- Of the engine's 12 mutant rows, 5 are killed by ``make test-det-eng``.
-  Rows 7, 10 and 11 widen a zero pad that the assignment cuts off again,
-  and rows 2, 4, 9 and 12 change only the reset value of a register whose
-  value is not used before it is written. They survive the unit bench, as
-  equivalent rows must, but their equivalence proofs (``make
-  mutant-prove-det``) had not finished, so the engine's rows are not in
-  CI. Row 21 of the output unit (the reset value of the engine number of
-  a sector's last window) is waived as equivalent at the top's ports; the
-  unit's own ports can show it, for an end entry with a tail and no window
-  before it, which the input unit never sends.
+- Four mutant rows are waived as equivalent at the ports without a proof,
+  two in each table, the most a table may hold: front-end rows 9 and 24
+  and detector rows 4 and 21. Port traces of the original and of each
+  mutant agree over every run of their suites and of the reset tests
+  written to look for a difference, but a difference in an input sequence
+  that no run makes is not excluded. A proof of row 4 at the engine's ports
+  has to show that the ACS metrics, which have no reset, are cleared
+  before use, and it had not closed. Row 21 can be seen at the output
+  unit's own ports, for an end entry with a tail and no window before it,
+  which the input unit never sends.
+- Front-end row 29 and detector row 8, two generate loops made to run no
+  iteration, do not build, so they are not in their tables. Their loops
+  are still in the design.
 - The detector's bit error rates and word lengths were measured on zones
   whose target has a DC null (the front end's earlier design), which the
   detector's channel keeps. The front end's harness now takes the monic

@@ -134,7 +134,7 @@ Test suites
 ==================== ============================== =================================================
 make target          what runs                      checks
 ==================== ============================== =================================================
-``test-top``         52 top-level runs of ous_1r    every stream beat, TDEST included, register
+``test-top``         53 top-level runs of ous_1r    every stream beat, TDEST included, register
                      on fixed seeds, two of them    read and status bit against the models, with
                                                     the bound checkers on
                      from a random register state
@@ -149,11 +149,11 @@ make target          what runs                      checks
                                                     against an independent model
 ``test-pck``         22 unit runs of ous_pck        every stream beat and event against an
                                                     independent model
-``test-top-2r``      37 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
-                     its own 14 tests, 22 ous_1r
+``test-top-2r``      38 top-level runs of ous_2r:   as ``test-top``, on the two-reader model
+                     its own 14 tests, 23 ous_1r
                      tests and one run from a
                      random register state
-``test-top-2r-full`` 56 runs of ous_2r: those of    as above (not in CI)
+``test-top-2r-full`` 57 runs of ous_2r: those of    as above (not in CI)
                      ``test-top-2r`` and the
                      ous_1r tests other than the
                      LMS and acquisition tests,
@@ -191,7 +191,7 @@ make target          what runs                      checks
 ``targets-selftest`` the harness self-test          channel, noise, interpolator, estimators, the
                                                     Cramer-Rao bound, the second reader and the
                                                     two-reader model
-``mutants``          one-line RTL faults            each must make its test fail
+``mutants``          one-line RTL faults            each is killed, proved again or waived
 ==================== ============================== =================================================
 
 ``make ci`` runs the CI targets side by side (scripts/run_checks.sh), half
@@ -953,48 +953,99 @@ one mark of ``sync_window``, and the FIFO limits by ``close_lost``,
 Mutation testing
 ----------------
 
-The mutation table (dv/mutants/mutants.tsv) holds deliberate test bugs: one
--line faults drawn with ``shuf`` by scripts/mutants.py from the RTL of the
-units whose own tests pass, half of them in control logic. Each is applied
-to a copy of the repository and run against the make target in its row;
-the run counts only when that target passes on an unmutated copy. A build
-error or a time-out is never a kill.
+Each block keeps its deliberate test bugs in a table of its own
+(dv/mutants/mutants.tsv for the front end, dv/mutants/det_mutants.tsv for
+the detector). A row is a one-line fault drawn with ``shuf`` by
+scripts/mutants.py from the RTL of a unit whose own tests pass, with its
+fault taken from a fixed list of operators. The runner applies it to a copy
+of the repository and runs the make target in its row, and the run counts
+only when that target passes on an unmutated copy. A build error or a
+time-out is never a kill.
 
-A row whose mutant compiles (warnings allowed) stays in the table, and a
-row follows its line when other edits move it. The table holds 30 rows
-over ``ous_itp``, ``ous_pck``, ``ous_tl``, ``ous_sm``, ``ous_ctl``,
-``ous_fe``, ``ous_fse``, ``ous_acq`` and ``ous_jeq``, 19 of them in control
-logic. Each unit's rows were drawn once its own tests passed. One
-acquisition row that did not build was replaced by a later draw, and one
-NCO row whose line left with the clamp and carry was replaced by a draw
-from the interpolator unit (row 34). Two acquisition rows whose text now
-occurs more than once in their file point at the same statement's new line.
+``make mutants`` and ``make mutants-det`` judge every row of their table,
+and CI runs both. A row with an empty note is killed when its target fails
+on the mutant with the testbench's own verdict. A row whose note names a
+proof ("equivalent: proved by make ...") is proved again in every run, in a
+copy of its own, and counts only when that command prints "proved
+equivalent". A row whose note starts with "waived:" counts as waived, and a
+table with more than two waived rows fails. Every other outcome fails the
+run: a survivor, a mutant that does not build, a time-out, a note of another
+form, or a row whose text is gone or found on more than one line. A row
+whose line moved is followed to the one line that holds its text and is
+printed as moved. Each run ends with a count line.
+
+===================== ===== ====== ====== ====== ======
+table                 rows  killed proved waived failed
+===================== ===== ====== ====== ====== ======
+front end             31    24     5      2      0
+detector              30    22     6      2      0
+===================== ===== ====== ====== ====== ======
+
+The proofs are of three kinds. ``make mutant-prove ID=n`` proves the
+mutated module equal to the original with eqy (front-end rows 5, 20 and 26,
+where a wider sign extension is cut back to the same width). With
+``METHOD=cells`` it proves the same with the equivalence cells of Yosys,
+the passes that eqy's SAT strategy runs, over the whole flattened module:
+SAT over two cycles, then induction over any state in which the matched
+registers agree (detector rows 7, 10 and 11, widened zero pads). eqy needed
+more than eight minutes for row 10, because it proves each of its 1,873
+partitions on its own, against 14 s here. The same method reports "not
+proved" for a pad of ones on the line of row 10.
+
+``VALID=output`` proves the module equal at the ports where the other
+outputs count only while ``output`` is high. The valid must match in every
+cycle after reset and the data while it is set. The proof runs k-induction
+to depth 24 beside PDR after merging the logic the two copies share (front
+-end row 30, the reset value of a CORDIC angle register whose valid resets
+to 0, and detector rows 9 and 12, the pair index of the LLR unit, whose
+outputs are a write into the output buffer). ``QUALIFY=output:valid,...``
+compares each named output only while its own valid is high and every
+other output in every cycle (detector row 2, the last-window flag that the
+output buffer loads only at a forward start). ``START=output:bit:clear_bit
+UNDEFINED=outputs`` lets the named outputs differ until the original first
+shows the start bit with the clear bit low, because the datapath
+specification leaves them undefined until then, and compares every other
+output in every cycle (front-end row 34, the sample-index register, which
+the first start beat overwrites). Each qualified mode reports "not proved"
+on a fault that is not equivalent: an inverted register input for
+``VALID``, rows 1 and 2 for ``START`` and detector row 1 for ``QUALIFY``.
+
+Four rows are waived as equivalent at the ports, two in each table, each
+with its reason: front-end rows 9 and 24 of the timing loop, and detector
+rows 4 (the reset value of the branch metric unit's valid) and 21 (the
+reset value of the output unit's last engine). Port traces of every change
+(``PORT_TRACE=1`` on the top-level benches, ``DET_ENG_TRACE=1`` on the
+engine bench) are identical on the original and on each mutant over every
+run of ``test-top`` and ``test-top-2r`` (rows 9 and 24), of ``test-det``
+and ``test-chain`` (row 21) and of ``test-det-eng`` with 150 more runs and
+2,122 resets at random points (row 4), and ``reset_loop``,
+``reset_first`` and ``reset_any`` were written to look for a difference
+after a reset. None was found, and none of the four has a proof.
+
+The tables have changed since they were drawn. The first runner judged a
+build by ``-Wall`` lint, so it dropped front-end rows 5, 11 and 21 as not
+building, and row 20 the same way before it was committed. All four compile
+with warnings and came back under their own numbers once the runner
+compiled instead. Row 17 (the reset of the DC accumulator in ``ous_fe``)
+left because its text occurs seven times in its file and the runner could
+not follow it when the line moved. Row 23 was later drawn on the same
+statement with the same fault, and row 35 restores row 17 as it was. Rows
+3 (the NCO's carry pick) and 22 (its clamp pick) left with the NCO's carry
+and clamp, and no line of ``ous_nco`` does their job now. Row 29 (the
+CORDIC's stage loop made to run no iteration) and detector row 8 (the LLR
+unit's output loop) still do not build, because the blocks of the loop are
+read by name after it. Front-end rows 19 to 24, 31 and 34 and detector row
+31 were drawn as replacements. Two faults were rewritten on the line that
+now does their job, with the fault unchanged: front-end row 8 takes the
+zone in the pending-close word, and detector row 3 resets both windows'
+valid bits of the output buffer. Rows 12, 23, 25, 28, 31 and 35 of the
+front end and 15, 26 and 28 of the detector have text that occurs more
+than once in their file, so they point at their exact line.
 
 A top-level row names the runs of its suite that kill it
 (``make mutants-find IDS=...`` runs the whole suite on a mutant and lists
-the runs that fail), so ``make mutants`` runs each mutant against those
-runs only, in its own copy, with half the machine's cores running rows
-side by side. In the last ``make mutants`` run 23 were killed, 5 were
-proved equivalent and 2 are waived as equivalent at the ports, each with
-its reason in the table. That run took 18 minutes on the shared 8-core
-machine under a load of 15 to 40.
-
-Three kinds of proof are used. ``make mutant-prove ID=n`` proves the mutated
-module equal to the original with eqy (rows 5, 20 and 26, where a wider
-sign extension is cut back to the same width). ``make mutant-prove ID=n
-VALID=output`` proves it equal at the ports where the other outputs count
-only while ``output`` is high: the valid must match in every cycle after
-reset and the data while it is set. The proof runs k-induction to depth 24
-beside PDR after merging the logic the two copies share (row 30, the reset
-value of a CORDIC angle register whose valid resets to 0). The same mode
-reports "not proved" for a mutant that inverts that register's input.
-``make mutant-prove ID=n START=output:bit:clear_bit UNDEFINED=outputs``
-lets the named outputs differ until the original first shows the start bit
-with the clear bit low, because the datapath specification leaves them
-undefined until then, and compares every other output in every cycle (row
-34, the reset value of the sample-index register, which the first start
-beat overwrites). Rows 1 and 2, which the unit tests kill, are "not
-proved" in that mode.
+the runs that fail), so the runner needs only those runs, with half the
+machine's cores running rows and proofs side by side.
 
 Two-reader acquisition and LMS
 ------------------------------

@@ -90,8 +90,8 @@ and the mutants have passed again on this design.
 on the three tops, the model self-tests, the unit tests, the proofs, the
 top-level tests of every top (the front end's also on the RAM macro
 models), the chained run, the reduced target sets, line, branch and
-cover-point coverage of the front end's tops, and the mutants of the front
-end and of the detector's tested units, side by side within the machine's cores, and ends with the wall
+cover-point coverage of the front end's tops, and every mutant row of both
+blocks, side by side within the machine's cores, and ends with the wall
 time of each stage and one `N passed, N failed` line. `.ci/run` takes each
 open tool from PATH or installs it from Debian's packages or PyPI, installs
 the Python packages of `dv/model/requirements.txt` when they are missing,
@@ -136,7 +136,7 @@ faults against the proofs and their checkers), `make targets-full` and
 | RTL line and branch coverage points | 99.1% and 97.5% (`ous_1r`), 99.0% and 97.7% (`ous_2r`), every cover point of the test plan hit | `make coverage` |
 | proofs | 9 of 9 pass: the packer's 5 tasks, the coast invariant, the zone banks, the staging and the output FIFO | `make formal` |
 | planted faults of the proofs | 10 of 10: each proof fails on its fault, and so does one of its bound checker's assertions in simulation (for bus writes to the live bank only in `make twin-ctl`, not in the top-level tests) | `make formal-twins` |
-| mutants | 30 rows: 23 killed, 5 proved equivalent, 2 waived as equivalent at the ports | `make mutants` |
+| mutants | 31 rows: 24 killed, 5 proved equivalent again in the run, 2 waived as equivalent at the ports | `make mutants` |
 | CI | 850 checks passed in 9 minutes on 8 cores, from a clean clone with an empty HOME | `make ci` |
 
 All target figures are at the requirements' 16 dB input SNR, with
@@ -198,6 +198,7 @@ Single targets: `make test-det`, `make test-det-eng`, `make test-det-in`,
 | chained run `ous_1r` into `ous_det`, 22 dB, PW50/T 2.0 | both blocks bit-exact against their models; BER 9.0e-6 (37 errors in 4,096,000 data bits) | `make test-chain-full` |
 | latency, TLAST in to TLAST out, output ready (target at most 200 cycles) | 162 cycles for any sector alone; no bound under back-to-back sectors, and up to 225 measured over 40 seeds of 40 random back-to-back sectors, missed | `make test-det`, `make test-det-known DET_KNOWN_RUNS="latency:15 ... latency:54"` |
 | one input beat a cycle with the output ready (target for sectors of two windows or more) | no stall for back-to-back 4,096-baud sectors; shorter sectors stall, missed | `make test-det`, `make test-det-known` |
+| mutants | 30 rows: 22 killed, 6 proved equivalent again in the run, 2 waived as equivalent at the ports | `make mutants-det` |
 
 The misses and the checks not yet run are in `doc/known_issues.rst`.
 
