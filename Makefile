@@ -118,10 +118,11 @@ CI_TARGETS := mutants coverage formal lint test-top test-top-2r targets-selftest
 ci:
 	@scripts/run_checks.sh $(CI_TARGETS)
 
-# Deliberate test bugs: each row of dv/mutants/mutants.tsv in a copy of the RTL
+# Deliberate test bugs: every row of dv/mutants/mutants.tsv, killed in a copy of
+# the RTL or proved by its note's command, or some rows only: make mutants IDS=5,20
 .PHONY: mutants mutants-find
 mutants:
-	@python3 scripts/mutants.py run
+	@python3 scripts/mutants.py run $(if $(IDS),--ids $(IDS))
 
 # The runs of each row's whole suite that fail on its mutant: make mutants-find IDS=10,11
 mutants-find:
@@ -134,7 +135,7 @@ mutants-find:
 .PHONY: mutant-prove
 mutant-prove:
 	@python3 scripts/mutant_prove.py $(ID) $(if $(VALID),--valid $(VALID)) \
-	  $(if $(START),--start $(START) --undefined $(UNDEFINED)) $(PROVE_ARGS)
+	  $(if $(START),--start $(START) --undefined $(UNDEFINED)) $(if $(QUALIFY),--qualify $(QUALIFY)) $(if $(METHOD),--method $(METHOD)) $(PROVE_ARGS)
 
 # RAM wrappers on the platform macros' simulation models
 include dv/macro/macro.mk
@@ -152,21 +153,21 @@ include dv/det/unit/eng/eng.mk
 include dv/det/unit/in/in.mk
 include dv/chain/chain.mk
 
-# Deliberate test bugs of the detector, the rows of the units whose own
-# tests pass: make mutants-det DET_MUTANT_UNITS=ous_det_eng
+# Deliberate test bugs of the detector, every row of its table, or the rows
+# of some units only: make mutants-det DET_MUTANT_UNITS=ous_det_eng,ous_det_in
 DET_MUTANT_TABLE := dv/mutants/det_mutants.tsv
-DET_MUTANT_UNITS ?= ous_det_ctl,ous_det_in,ous_det_out
+DET_MUTANT_UNITS ?=
 
 .PHONY: mutants-det
 mutants-det:
 	@python3 scripts/mutants.py --table $(DET_MUTANT_TABLE) --compile "compile COMPILE_TOPS=ous_det" \
-	  run --units $(DET_MUTANT_UNITS)
+	  run $(if $(DET_MUTANT_UNITS),--units $(DET_MUTANT_UNITS)) $(if $(IDS),--ids $(IDS))
 
 # Equivalence proof of one detector row: make mutant-prove-det ID=n
 .PHONY: mutant-prove-det
 mutant-prove-det:
 	@python3 scripts/mutant_prove.py --table $(DET_MUTANT_TABLE) $(ID) $(if $(VALID),--valid $(VALID)) \
-	  $(if $(START),--start $(START) --undefined $(UNDEFINED)) $(PROVE_ARGS)
+	  $(if $(START),--start $(START) --undefined $(UNDEFINED)) $(if $(QUALIFY),--qualify $(QUALIFY)) $(if $(METHOD),--method $(METHOD)) $(PROVE_ARGS)
 
 CI_TARGETS += test-det targets-det test-det-model test-det-eng test-det-in test-det-ctl mutants-det
 test: test-det targets-det test-det-model test-det-eng test-det-in test-det-ctl

@@ -3,9 +3,19 @@
 
 draw: picks lines with shuf from the files of the named units, picks each
 line's fault from a fixed list of operators, and appends rows to the table.
-run:  applies each row to a copy of the repository and runs its test there.
+run:  judges every row of the table by its note and ends with its count line.
 find: runs each row's whole suite on its mutant and lists the failing runs.
 Proofs of equivalent rows are in mutant_prove.py.
+
+A row with an empty note is killed when its test, which must pass
+unmutated, fails on the mutant with the testbench's own verdict. A row whose
+note reads "equivalent: proved by make TARGET ID=n [VAR=value ...], because
+..." is proved when exactly that command, in a fresh copy and within the
+proof time limit, exits 0 and prints "proved equivalent". A row whose note
+starts with "waived:" is waived, at most two in a table. Every other row
+fails: one that survives, does not build or runs out of time, one whose
+text is gone or on more than one line, and one with a note of any other
+form.
 """
 import argparse
 import concurrent.futures
@@ -162,22 +172,40 @@ def make_command(copy, test):
     return ["make", "--no-print-directory", "-C", copy] + shlex.split(test)
 
 
-def run_bounded(command, timeout):
+def run_bounded(command, timeout, log=None):
     """Runs a command in its own process group and ends the whole group on a
     time-out, so that no simulator outlives it. Returns the exit status, or
-    None on a time-out."""
-    process = subprocess.Popen(command, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, start_new_session=True)
+    None on a time-out. The output goes to log when one is named."""
+    sink = open(log, "w") if log else subprocess.DEVNULL
     try:
-        return process.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        return None
+        process = subprocess.Popen(command, stdout=sink, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+    finally:
+        if log:
+            sink.close()
+
+
+def default_jobs():
+    """Half the cores this process may run on, but two at least, so that on
+    two cores a single-threaded lint or simulation leaves no core idle."""
+    return max(2, len(os.sched_getaffinity(0)) // 2)
 
 
 # A test's own verdict in a simulation log: an error or failed assertion of
 # the testbench, a fatal stop, or a failing test or watchdog line
 VERDICT = re.compile(r"^(ERROR|FATAL|FAIL)\b")
+
+# The two notes that settle a row without a kill
+PROOF_NOTE = re.compile(
+    r"^equivalent: proved by make (?P<target>[A-Za-z0-9_.-]+)(?P<variables>(?: [A-Z][A-Z0-9_]*=\S+)+), because \S"
+)
+WAIVED_NOTE = re.compile(r"^waived: *(?P<reason>\S.*)$")
+MAX_WAIVED = 2
 
 
 def bench_failed(copy):
@@ -192,34 +220,74 @@ def bench_failed(copy):
     return False
 
 
+def source_text(line):
+    return line.split("//")[0].strip()
+
+
+def locate(root, row):
+    """The index of a row's line in its file, and why it is stale if it is.
+
+    A line that no longer holds the row's text is followed to the one other
+    line that does.
+    """
+    path = os.path.join(root, row["file"])
+    if not os.path.isfile(path):
+        return None, f"stale, {row['file']} is gone"
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and source_text(lines[index]) == row["old"]:
+        return index, ""
+    matches = [i for i, text in enumerate(lines) if source_text(text) == row["old"]]
+    if not matches:
+        return None, f"stale, its text is gone from {row['file']}"
+    if len(matches) > 1:
+        return None, f"stale, its text is on {len(matches)} lines of {row['file']}"
+    return matches[0], ""
+
+
+def judgement(row):
+    """How a row's note says it is judged: test, proof, waived or unparsed,
+    with the proof command or the waiver's reason."""
+    note = row["note"].strip()
+    if not note:
+        return "test", row["test"]
+    proof = PROOF_NOTE.match(note)
+    if proof:
+        command = proof.group("target") + proof.group("variables")
+        if f" ID={row['id']} " not in command + " ":
+            return "unparsed", f"the proof names no ID={row['id']}"
+        return "proof", command
+    waiver = WAIVED_NOTE.match(note)
+    if waiver:
+        return "waived", waiver.group("reason")
+    return "unparsed", "the note is neither a proof nor a waiver"
+
+
 def baseline_check(root, work, test, index, timeout):
     copy = os.path.join(work, f"baseline{index}")
     fresh_copy(root, copy)
+    start = time.time()
     status = run_bounded(make_command(copy, test), timeout)
     shutil.rmtree(copy, ignore_errors=True)
-    return status == 0
+    return status == 0, f"{time.time() - start:.0f}s"
 
 
-def run_row(root, work, row, timeout, keep=False):
-    """Applies one row to its own copy and runs its test there."""
+def run_row(root, work, row, index, timeout, keep=False):
+    """Applies one row at line index of its file to its own copy and runs its
+    test there."""
     copy = os.path.join(work, f"m{row['id']}")
     fresh_copy(root, copy)
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].split("//")[0].strip() != row["old"]:
-        # The file moved on: follow the line if its text is still there once
-        matches = [i for i, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
-        if len(matches) != 1:
-            return "stale", ""
-        index = matches[0]
+    if index >= len(lines) or source_text(lines[index]) != row["old"]:
+        return "stale, its file changed during the run", ""
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     with open(path, "w") as handle:
         handle.writelines(lines)
-    build = subprocess.run(make_command(copy, COMPILE), capture_output=True, text=True)
-    if build.returncode != 0:
-        return "no-build", ""
+    if run_bounded(make_command(copy, COMPILE), timeout) != 0:
+        return "does not build", ""
     start = time.time()
     result = run_bounded(make_command(copy, row["test"]), timeout)
     if result is None:
@@ -237,6 +305,29 @@ def run_row(root, work, row, timeout, keep=False):
     return status, f"{took:.0f}s"
 
 
+def run_proof(root, work, row, command, timeout):
+    """Runs a row's proof command in a fresh copy, whose own work folder
+    keeps the proof's files. The log stays beside the copy."""
+    copy = os.path.join(work, f"p{row['id']}")
+    log = os.path.join(work, f"p{row['id']}.log")
+    fresh_copy(root, copy)
+    start = time.time()
+    result = run_bounded(make_command(copy, command), timeout, log)
+    took = f"{time.time() - start:.0f}s"
+    with open(log, errors="replace") as handle:
+        output = handle.read()
+    if result is None:
+        return "not proved (time-out)", took
+    if "not proved" in output:
+        return "not proved", took
+    if result != 0:
+        return f"not proved (exit {result})", took
+    if "proved equivalent" not in output:
+        return "not proved (no verdict)", took
+    shutil.rmtree(copy, ignore_errors=True)
+    return "proved", took
+
+
 def find(args):
     """Runs each row's whole suite on its mutant and lists the runs that fail.
 
@@ -248,10 +339,13 @@ def find(args):
     root = os.getcwd()
     work = os.path.join(root, work_folder())
     os.makedirs(work, exist_ok=True)
-    jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
+    jobs = args.jobs or default_jobs()
 
     def failing_runs(row):
-        status, _ = run_row(root, work, row, args.timeout, keep=True)
+        index, stale = locate(root, row)
+        if index is None:
+            return stale, []
+        status, _ = run_row(root, work, row, index, args.timeout, keep=True)
         copy = os.path.join(work, f"m{row['id']}")
         verdicts = []
         for folder, _, files in os.walk(os.path.join(copy, "build")):
@@ -270,7 +364,9 @@ def find(args):
 
 
 def run(args):
-    rows = read_table()
+    table = read_table()
+    name = os.path.splitext(os.path.basename(TABLE))[0]
+    rows = table
     if args.ids:
         wanted = set(args.ids.split(","))
         rows = [row for row in rows if row["id"] in wanted]
@@ -278,61 +374,89 @@ def run(args):
         units = set(args.units.split(","))
         rows = [row for row in rows if row["unit"] in units]
     if not rows:
-        print("mutants: no row selected")
+        print(f"{name}: no row selected")
         return 1
     root = os.getcwd()
     work = os.path.join(root, work_folder())
     os.makedirs(work, exist_ok=True)
-    jobs = args.jobs or max(1, (os.cpu_count() or 2) // 2)
-    killed = survived = waived = 0
-    results = []
+    jobs = args.jobs or default_jobs()
 
-    # Every test must pass on an unmutated copy, or its kills mean nothing
-    settled = ("waived", "equivalent")
-    tests = sorted({row["test"] for row in rows if not row["note"].startswith(settled)})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        checks = {
-            test: pool.submit(baseline_check, root, work, test, index, args.timeout) for index, test in enumerate(tests)
-        }
-        baseline = {test: future.result() for test, future in checks.items()}
-    for test in tests:
-        print(f"baseline {test}: {'passes' if baseline[test] else 'FAILS'}")
+    # The waiver limit holds for the whole table, whichever rows run
+    waivers = sum(judgement(row)[0] == "waived" for row in table)
+    over_limit = waivers > MAX_WAIVED
+    if over_limit:
+        print(f"{name}: {waivers} waived rows, at most {MAX_WAIVED} allowed, so every waiver fails")
 
-    judged = []
+    # Where each row stands and how it is judged
+    plans = []
     for row in rows:
-        if row["note"].startswith("waived") or row["note"].startswith("equivalent"):
-            waived += 1
-            results.append((row["id"], "waived", row["note"]))
-            print(f"mutant {row['id']}: {row['note']}")
-        elif not baseline[row["test"]]:
-            print(f"mutant {row['id']}: {row['test']} fails unmutated, not judged")
-            results.append((row["id"], "not judged", ""))
-            survived += 1
-        else:
-            judged.append(row)
+        index, stale = locate(root, row)
+        kind, detail = judgement(row)
+        moved = ""
+        if index is not None and index != int(row["line"]) - 1:
+            moved = f", moved to line {index + 1}"
+        plans.append((row, index, stale, kind, detail, moved))
 
-    # The rows side by side, each in a copy of its own
+    # Every test must pass on an unmutated copy, or its kills mean nothing.
+    # The baselines go first, so that their rows can start while the proofs run.
+    tests = sorted({detail for _, index, _, kind, detail, _ in plans if kind == "test" and index is not None})
+    outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [(row, pool.submit(run_row, root, work, row, args.timeout)) for row in judged]
-        for row, future in futures:
-            status, took = future.result()
-            if status == "killed":
-                killed += 1
+        baselines = {}
+        for number, test in enumerate(tests):
+            baselines[pool.submit(baseline_check, root, work, test, number, args.timeout)] = test
+        for row, index, _, kind, detail, _ in plans:
+            if kind == "proof" and index is not None:
+                outcomes[row["id"]] = pool.submit(run_proof, root, work, row, detail, args.proof_timeout)
+        passing = {}
+        for future in concurrent.futures.as_completed(baselines):
+            test = baselines[future]
+            passing[test], took = future.result()
+            print(f"baseline {test}: {'passes' if passing[test] else 'FAILS'} {took}", flush=True)
+            if not passing[test]:
+                continue
+            for row, index, _, kind, detail, _ in plans:
+                if kind == "test" and index is not None and detail == test:
+                    outcomes[row["id"]] = pool.submit(run_row, root, work, row, index, args.timeout)
+
+        # Verdicts in table order
+        counts = {"killed": 0, "proved": 0, "waived": 0, "failed": 0}
+        results = []
+        for row, index, stale, kind, detail, moved in plans:
+            label = f"mutant {row['id']} ({row['unit']}, {row['test'] if kind != 'proof' else 'make ' + detail})"
+            if index is None:
+                status, took = stale, ""
+            elif kind == "unparsed":
+                status, took = f"unparsed note, {detail}", ""
+            elif kind == "waived":
+                status, took = ("waived over the limit" if over_limit else "waived"), ""
+            elif kind == "test" and not passing[detail]:
+                status, took = "not judged, its test fails unmutated", ""
             else:
-                survived += 1
-            results.append((row["id"], status, took))
-            print(f"mutant {row['id']} ({row['unit']}, {row['test']}): {status} {took}".rstrip())
+                status, took = outcomes[row["id"]].result()
+            if status in ("killed", "proved", "waived"):
+                counts[status] += 1
+            else:
+                counts["failed"] += 1
+            verdict = f"{status} {took}".rstrip() + moved
+            if kind == "waived":
+                verdict += f": {detail}"
+            print(f"{label}: {verdict}", flush=True)
+            results.append((row["id"], status, took, moved.lstrip(", ")))
 
     with open(os.path.join(work, "results.tsv"), "w") as handle:
         for result in results:
             handle.write("\t".join(result) + "\n")
-    print(f"mutants: {killed + waived} passed, {survived} failed")
-    return 0 if survived == 0 else 1
+    print(
+        f"{name}: {len(rows)} rows, {counts['killed']} killed, {counts['proved']} proved, "
+        f"{counts['waived']} waived, {counts['failed']} failed"
+    )
+    return 0 if counts["failed"] == 0 else 1
 
 
 def main():
     global TABLE, COMPILE
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--table", default=TABLE, help="mutant table, one for each block")
     parser.add_argument("--compile", default=COMPILE, help="make target that tells a mutant that does not build")
     sub = parser.add_subparsers(dest="command", required=True)
@@ -342,8 +466,11 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--units", default="", help="only the rows of these units, comma separated")
-    run_parser.add_argument("--timeout", type=int, default=900)
-    run_parser.add_argument("--jobs", type=int, default=0, help="rows at once, half the cores by default")
+    run_parser.add_argument("--timeout", type=int, default=900, help="seconds for a baseline, a build or a test")
+    run_parser.add_argument("--proof-timeout", type=int, default=3600, help="seconds for a proof command")
+    run_parser.add_argument(
+        "--jobs", type=int, default=0, help="rows and proofs at once, half the cores and two at least by default"
+    )
     find_parser = sub.add_parser("find")
     find_parser.add_argument("--ids", required=True)
     find_parser.add_argument("--timeout", type=int, default=1800)

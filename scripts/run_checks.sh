@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Runs make targets side by side and adds up their pass/fail lines.
-# A target without a summary line counts as one check; any target that
-# exits non-zero counts as failed. CHECK_JOBS targets run at once (half the
-# cores by default, because most targets run two simulators of their own).
+# A mutant table's count line gives one check a row and one failure a
+# failed row. A target without a summary line counts as one check; any
+# target that exits non-zero counts as failed. CHECK_JOBS targets run at
+# once (half the cores by default, because most targets run two simulators
+# of their own).
 set -u
 build=${BUILD:-build}
 mkdir -p "$build/ci"
@@ -52,16 +54,32 @@ for target in "$@"; do
     took=0
     echo "no exit status for $target" >>"$log"
   fi
-  summary=$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  counted='^[A-Za-z_-]+: [0-9]+ rows, [0-9]+ killed, [0-9]+ proved, [0-9]+ waived, [0-9]+ failed$'
+  summary=$(grep -E "$counted" "$log")
   if [ -n "$summary" ]; then
-    p=$(sed -E 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\2/' <<<"$summary")
-    f=$(sed -E 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\3/' <<<"$summary")
-  elif [ "$status" -eq 0 ]; then
-    p=1
-    f=0
-  else
+    # One check a row of every table, and a count line that does not add up fails
     p=0
-    f=1
+    f=0
+    while read -r rows killed proved waived bad; do
+      p=$((p + rows - bad))
+      f=$((f + bad))
+      if [ $((killed + proved + waived + bad)) -ne "$rows" ]; then
+        f=$((f + 1))
+      fi
+    done < <(sed -E 's/^[A-Za-z_-]+: ([0-9]+) rows, ([0-9]+) killed, ([0-9]+) proved, ([0-9]+) waived, ([0-9]+) failed$/\1 \2 \3 \4 \5/' <<<"$summary")
+    summary=$(paste -sd ' ' <<<"$summary")
+  else
+    summary=$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+    if [ -n "$summary" ]; then
+      p=$(sed -E 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\2/' <<<"$summary")
+      f=$(sed -E 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\3/' <<<"$summary")
+    elif [ "$status" -eq 0 ]; then
+      p=1
+      f=0
+    else
+      p=0
+      f=1
+    fi
   fi
   if [ "$status" -ne 0 ] && [ "$f" -eq 0 ]; then
     f=1
