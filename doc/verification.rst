@@ -981,16 +981,17 @@ front end             31    24     5      2      0
 detector              30    22     6      2      0
 ===================== ===== ====== ====== ====== ======
 
-The proofs are of three kinds. ``make mutant-prove ID=n`` proves the
-mutated module equal to the original with eqy (front-end rows 5, 20 and 26,
-where a wider sign extension is cut back to the same width). With
-``METHOD=cells`` it proves the same with the equivalence cells of Yosys,
-the passes that eqy's SAT strategy runs, over the whole flattened module:
-SAT over two cycles, then induction over any state in which the matched
-registers agree (detector rows 7, 10 and 11, widened zero pads). eqy needed
-more than eight minutes for row 10, because it proves each of its 1,873
-partitions on its own, against 14 s here. The same method reports "not
-proved" for a pad of ones on the line of row 10.
+The proofs are of three kinds. ``make mutant-prove ID=n METHOD=cells``
+proves the mutated module equal to the original with the equivalence cells
+of Yosys, the passes that eqy's SAT strategy runs, over the whole flattened
+module: SAT over two cycles, then induction over any state in which the
+matched registers agree (front-end rows 5, 20 and 26, where a wider sign
+extension is cut back to the same width, and detector rows 7, 10 and 11,
+widened zero pads). Each takes 14 to 25 s on 8 cores. Without ``METHOD``
+the target proves the same rows with eqy, which proves each partition on
+its own: rows 5, 20 and 26 took 301, 301 and 1,716 s on two cores, and row
+10 had not finished after eight minutes on 8 cores, so CI runs the first
+method. It reports "not proved" for a pad of ones on the line of row 10.
 
 ``VALID=output`` proves the module equal at the ports where the other
 outputs count only while ``output`` is high. The valid must match in every
