@@ -1046,7 +1046,9 @@ than once in their file, so they point at their exact line.
 A top-level row names the runs of its suite that kill it
 (``make mutants-find IDS=...`` runs the whole suite on a mutant and lists
 the runs that fail), so the runner needs only those runs, with half the
-machine's cores running rows and proofs side by side.
+machine's cores, and two at least, running rows and proofs side by side. A
+build, test or baseline is stopped after 900 s and a proof after 3600 s,
+and either counts as failed.
 
 Two-reader acquisition and LMS
 ------------------------------
