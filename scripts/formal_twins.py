@@ -8,9 +8,9 @@ import os
 import re
 import shlex
 import shutil
-import signal
-import subprocess
 import sys
+
+from mutants import run_bounded
 
 TABLE = "formal/twins.tsv"
 WORK = os.path.join("build", "twins")
@@ -46,21 +46,6 @@ def plant(copy, row):
     return True
 
 
-def run_bounded(command, cwd, log, timeout):
-    """Runs a command in its own process group, ended whole on a time-out.
-    Returns the exit status, or None on a time-out."""
-    with open(log, "w") as handle:
-        process = subprocess.Popen(
-            command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True
-        )
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
-
-
 def run_proof(copy, proof, timeout):
     """Status word of one proof task in the copy: PASS, FAIL, UNKNOWN and so
     on, or NONE when the proof left no status."""
@@ -69,7 +54,7 @@ def run_proof(copy, proof, timeout):
     os.makedirs(os.path.dirname(out), exist_ok=True)
     command = ["sby", "-f", "--prefix", out, f"{folder}.sby"] + ([task] if task else [])
     log = out + (f"_{task}" if task else "") + ".log"
-    run_bounded(command, os.path.join(copy, "formal", folder), log, timeout)
+    run_bounded(command, timeout, log, cwd=os.path.join(copy, "formal", folder))
     status = out + (f"_{task}" if task else "") + "/status"
     if not os.path.exists(status):
         return "NONE", ""
@@ -92,7 +77,7 @@ def run_benches(copy, runs, jobs, timeout):
     command = ["make", "-k", "--no-print-directory"] + shlex.split(runs) + [f"TB_JOBS={jobs}"]
     log = os.path.join(copy, "build", "twin_runs.txt")
     os.makedirs(os.path.dirname(log), exist_ok=True)
-    status = run_bounded(command, copy, log, timeout)
+    status = run_bounded(command, timeout, log, cwd=copy)
     fired = collections.defaultdict(set)
     own = 0
     for folder, _, files in os.walk(os.path.join(copy, "build")):

@@ -172,13 +172,15 @@ def make_command(copy, test):
     return ["make", "--no-print-directory", "-C", copy] + shlex.split(test)
 
 
-def run_bounded(command, timeout, log=None):
+def run_bounded(command, timeout, log=None, cwd=None):
     """Runs a command in its own process group and ends the whole group on a
     time-out, so that no simulator outlives it. Returns the exit status, or
     None on a time-out. The output goes to log when one is named."""
     sink = open(log, "w") if log else subprocess.DEVNULL
     try:
-        process = subprocess.Popen(command, stdout=sink, stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(
+            command, cwd=cwd, stdout=sink, stderr=subprocess.STDOUT, start_new_session=True
+        )
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
