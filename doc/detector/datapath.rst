@@ -324,9 +324,11 @@ pass          starts when
 backward      the window is closed and is the oldest one not yet started;
               its set is loaded (or its profile is invalid); the backward
               unit has issued its last step; and the window before it on
-              the engine, if that one is still held, has started its
-              forward pass at least ``w' + 3`` cycles before, ``w'`` being
-              that pass's ``w``, so that its first LIFO read is done
+              the engine, until the output unit releases it, has started
+              its forward pass at least ``w' + 3`` cycles before, ``w'``
+              being that pass's ``w``, so that its first LIFO read is done
+              (this holds for a window of four bauds or fewer too, whose
+              half is freed before that read)
 forward       the window's backward pass started at least
               ``max(S / 2 - w, 0) + 1`` cycles before; the forward unit has
               issued its last step; and the output buffer holds at most
