@@ -113,6 +113,24 @@ interlocks, that captures land only in the half of the open window, the
 states and order of the window queue, and that the output unit pops only
 written rows.
 
+The unit testbench (dv/det/unit/eng, ``make test-det-eng``) drives the
+engine's ports as the input, control and output units do, and compares
+every row and saturated count with its reference recursions. It also holds
+a schedule model written from the start rules of the datapath
+specification. The model sees the open, close and cancel strobes,
+``ctl_set_ready``, ``out_ob_release`` and reset of each cycle, starts each
+window's passes in the first cycle the rules allow, and from the two start
+cycles gives the cycle in which each row is first counted on
+``eng_ob_rows`` and the value of ``eng_take`` in every cycle. Every test
+compares both exactly, so a pass that starts a cycle late fails whatever
+traffic came before it. A run fails if the model timed no row or saw no
+rise of ``eng_take`` at a freed half. Before each run the model replays the
+worked figures of the datapath specification (the full-rate table, the
+backward start in ``x + 3``, the last LLRs in ``x + 138`` and ``x + 154``)
+and must give them. The ``schedule`` test adds 0 to 100 idle cycles before
+each of its full-rate sectors, odd and even in turn, so the full-rate table
+is checked after gaps of both parities.
+
 Timing
 ------
 

@@ -10,4 +10,5 @@ rtl/ous_det_eng_seq.v
 rtl/ous_det_eng.v
 dv/sva/ous_det_eng_chk.sv
 dv/det/unit/eng/eng_ref_pkg.sv
+dv/det/unit/eng/eng_sched_pkg.sv
 dv/det/unit/eng/tb_ous_det_eng.sv

@@ -15,6 +15,7 @@ module tb_ous_det_eng;
   localparam int RowStep = 4;
   localparam int LastFullDone = 139;
   localparam int BeatSeen = 2;
+  localparam int SchedIdleMax = 100;
 
   logic clk;
   logic rst_n;
@@ -146,6 +147,9 @@ module tb_ous_det_eng;
   int n_long_stalls;
   int n_timed;
   int n_pop_release;
+  int n_model_rows;
+  int n_take_rises;
+  int n_take_freed;
 
   // Active sets as the control unit would hold them
   det_profile set_prof[OUS_DET_SETS];
@@ -162,6 +166,14 @@ module tb_ous_det_eng;
   det_window flight[$];
   longint last_progress;
   int next_id;
+
+  // Pass schedule model, stepped with the ports of every cycle
+  eng_sched_pkg::eng_sched sched_model;
+  bit take_model_prev;
+  bit take_pending;
+  bit take_pending_want;
+  longint take_pending_from;
+  string take_pending_why;
 
   // Window kinds of the random mix
   typedef enum int {
@@ -516,6 +528,25 @@ module tb_ous_det_eng;
   endtask
 
   task automatic check_timing(det_window w);
+    eng_sched_pkg::eng_sched_window m = sched_model.head();
+    if (m == null || m.tag != w.id || m.len != w.len)
+      fail($sformatf("%s released, the schedule model's head is %s", w.name(),
+                     (m == null) ? "empty" : m.name()));
+    else begin
+      for (int r = 0; r < w.rows(); r++) begin
+        n_model_rows++;
+        if (w.row_seen[r] != m.row_counted(r))
+          fail($sformatf(
+               "%s row %0d first counted on eng_ob_rows in cycle %0d, expected %0d (%s)",
+               w.name(),
+               r,
+               w.row_seen[r],
+               m.row_counted(r),
+               m.name()
+               ));
+      end
+    end
+
     for (int r = 0; r < w.rows(); r++) begin
       if (w.row_cycle[r] > 0) begin
         n_timed++;
@@ -544,6 +575,55 @@ module tb_ous_det_eng;
     end
     return held;
   endfunction
+
+  // Model step for this cycle's inputs, which the bench drove at the
+  // edge before
+  task automatic model_step();
+    sched_model.clock(cycle, win_open, win_first, win_set, win_zero, win_close, int'(win_len),
+                      int'(win_span), win_pad, win_last, win_cancel, ctl_set_ready, out_ob_release,
+                      (cur != null) ? cur.id : -1);
+    while (sched_model.faults.size() > 0) fail(sched_model.faults.pop_front());
+  endtask
+
+  // A mismatch of eng_take is reported when it ends, with both rise cycles
+  task automatic take_report(longint end_cycle, bit now_want);
+    if (take_pending_want && now_want)
+      fail($sformatf("eng_take rose in cycle %0d, expected %0d (%s)", end_cycle, take_pending_from,
+                     take_pending_why));
+    else if (!take_pending_want && now_want)
+      fail($sformatf("eng_take rose in cycle %0d, expected %0d (%s)", take_pending_from, end_cycle,
+                     take_pending_why));
+    else
+      fail($sformatf("eng_take %0d in cycles %0d to %0d, expected %0d (%s)", !take_pending_want,
+                     take_pending_from, end_cycle - 1, take_pending_want, take_pending_why));
+    take_pending = 1'b0;
+  endtask
+
+  task automatic take_check();
+    bit got = (eng_take === 1'b1);
+    bit want = sched_model.take;
+    if (want && !take_model_prev) begin
+      n_take_rises++;
+      if (sched_model.freed_by_pass(cycle)) n_take_freed++;
+    end
+    take_model_prev = want;
+    if (take_pending && got == want) take_report(cycle, want);
+    else if (!take_pending && got != want) begin
+      take_pending = 1'b1;
+      take_pending_want = want;
+      take_pending_from = cycle;
+      take_pending_why = sched_model.take_reason(cycle);
+    end
+  endtask
+
+  task automatic take_flush();
+    if (take_pending) begin
+      fail($sformatf("eng_take %0d from cycle %0d to the end or a reset, expected %0d (%s)",
+                     !take_pending_want, take_pending_from, take_pending_want, take_pending_why));
+      take_pending = 1'b0;
+    end
+    take_model_prev = 1'b1;
+  endtask
 
   task automatic monitor();
     if ($isunknown(eng_take) || $isunknown(eng_ob_valid)) fail("eng_take or eng_ob_valid unknown");
@@ -592,6 +672,8 @@ module tb_ous_det_eng;
   always @(posedge clk) begin
     if (running && rst_n !== 1'b1) begin
       bench_reset();
+      sched_model.reset();
+      take_flush();
       opened_early = 1'b0;
 
       // Open a window with the first beat after reset, at the last edge
@@ -617,6 +699,8 @@ module tb_ous_det_eng;
                opened_early ? "open seen" : "no open"
                ));
       end
+      model_step();
+      take_check();
       out_step();
       monitor();
       in_step();
@@ -678,12 +762,12 @@ module tb_ous_det_eng;
   // Full rate through one engine: it gets every sixth window of the
   // stream, beat b of the sector seen two cycles after its acceptance in
   // cycle a0 + b
-  task automatic schedule_sector(int n, bit tail_full, int first_j);
+  task automatic schedule_sector(int n, bit tail_full, int first_j, int idle);
     det_window w;
     longint a0;
     int last_j;
     drain();
-    a0 = cycle + 40;
+    a0 = cycle + 40 + idle;
     w  = new;
     w.shape(n, 0, tail_full);
     last_j = (n - 1) / OUS_DET_WIN;
@@ -706,8 +790,16 @@ module tb_ous_det_eng;
     end
   endtask
 
+  // Extra idle cycles before a full-rate sector, odd and even in turn
+  int idle_parity;
+
+  function automatic int sched_idle(int sector);
+    return 2 * $urandom_range(SchedIdleMax / 2) + (idle_parity + sector) % 2;
+  endfunction
+
   initial begin
     int windows;
+    string model_faults[$];
     errors = 0;
     cycle = 0;
     running = 1'b0;
@@ -725,6 +817,14 @@ module tb_ous_det_eng;
     random_prof_pct = 30;
     noise_max = 12;
     sched = 1'b0;
+    sched_model = new;
+    take_model_prev = 1'b1;
+    take_pending = 1'b0;
+    n_model_rows = 0;
+    n_take_rises = 0;
+    n_take_freed = 0;
+    eng_sched_pkg::self_check(model_faults);
+    foreach (model_faults[i]) fail({"schedule model: ", model_faults[i]});
     target = '{12 + $urandom_range(8), 16 + $urandom_range(12), 4 + $urandom_range(8)};
     blank = new;
     blank.bits = '0;
@@ -835,16 +935,18 @@ module tb_ous_det_eng;
         jobs[0].reload = 1'b1;
         drain();
         sched = 1'b1;
-        schedule_sector(OUS_DET_WIN * 25 + OUS_DET_WARM, 1'b1, 0);
-        schedule_sector(OUS_DET_WIN * 7, 1'b1, 6);
-        schedule_sector(OUS_DET_WIN * 7, 1'b0, 6);
-        schedule_sector(OUS_DET_WIN * 7 + OUS_DET_WARM, 1'b1, 0);
-        schedule_sector(OUS_DET_WIN * 13 + OUS_DET_WARM, 1'b1, 3);
+        idle_parity = $urandom_range(1);
+        schedule_sector(OUS_DET_WIN * 25 + OUS_DET_WARM, 1'b1, 0, sched_idle(0));
+        schedule_sector(OUS_DET_WIN * 7, 1'b1, 6, sched_idle(1));
+        schedule_sector(OUS_DET_WIN * 7, 1'b0, 6, sched_idle(2));
+        schedule_sector(OUS_DET_WIN * 7 + OUS_DET_WARM, 1'b1, 0, sched_idle(3));
+        schedule_sector(OUS_DET_WIN * 13 + OUS_DET_WARM, 1'b1, 3, sched_idle(4));
       end
       default: fail({"unknown test ", test_name});
     endcase
     drain();
     running = 1'b0;
+    take_flush();
 
     if (eng_ob_valid !== 1'b0 || eng_take !== 1'b1) fail("engine not idle at the end");
     $display("%s: %0d windows, %0d delivered, %0d last, %0d with the pad, %0d cancelled, %0d zero",
@@ -854,11 +956,15 @@ module tb_ous_det_eng;
         test_name, n_first, n_near, n_sat, n_copies, n_ready_waits);
     $display("%s: %0d long stalls, %0d timed rows, %0d releases with the last pop, %0d cycles",
              test_name, n_long_stalls, n_timed, n_pop_release, cycle);
+    $display("%s: %0d rows timed by the schedule model, %0d eng_take rises, %0d at a freed half",
+             test_name, n_model_rows, n_take_rises, n_take_freed);
     $display("%s: %0d resets, %0d windows dropped by them", test_name, n_resets, n_dropped);
     $display("%s: %0d resets over one edge, %0d windows opened in the first cycle after reset",
              test_name, n_single, n_early);
     if (n_delivered == 0) fail("the run delivered no window");
     if (test_name == "schedule" && n_timed == 0) fail("the run timed no row");
+    if (n_model_rows == 0 || n_take_freed == 0)
+      fail("the schedule model timed no row or no eng_take rise at a freed half");
     if (test_name == "sets" && n_ready_waits == 0) fail("no window waited for its set");
     if (test_name == "stall" && n_long_stalls == 0) fail("the run made no long stall");
     if (n_windows != n_delivered + n_cancel + n_dropped) fail("windows lost");
