@@ -47,6 +47,25 @@ the sign of their difference, radix-4 steps, odd bauds formed in the LLR
 pair and ``T'`` relative to state 0. The two forms must agree exactly, and
 every ``T'`` must lie in its stated range.
 
+Output timing
+~~~~~~~~~~~~~
+
+The model above is untimed, so the ``alone`` run also holds a cycle model
+of the detector (``ous_det_timing_pkg``), written from the window,
+dispatch, engine schedule and input and output rules of the datapath
+specification. It runs the input unit, the six engines under their pass
+start rules, the output buffers and the output unit cycle by cycle, and
+gives the cycle in which each output beat of a sector sent alone is first
+valid. Before the run it must reproduce the worked cycle counts of the
+datapath page (the full-rate table, ``x + 3``, ``x + 138``, ``x + 154``,
+the empty sector's six cycles), and it never reads the measured latency
+table. Each sector of the run must be taken at one beat a cycle after an
+idle gap of 0 to 121 cycles, and each of its output beats must be first
+valid in exactly the cycle the model gives. The gaps are odd and even and
+the sectors before the gap vary (none, a few, a back-to-back run under
+backpressure, a long sector, a reset), so the state that earlier traffic
+leaves in the engines cannot move a beat unseen.
+
 Register timing
 ~~~~~~~~~~~~~~~
 
@@ -164,6 +183,10 @@ throughput            sectors of 129 to 4,384 bauds and of 129 to 384 bauds back
 latency               single sectors of 0 to 4,384 bauds (384 among them) after an
                       idle input, then a run of 40; fails above 200 cycles from
                       TLAST in to TLAST out
+alone                 392 sectors alone of 0 to 4,384 bauds (the ``latency`` cases,
+                      every TLAST position and TKEEP in the first two windows,
+                      80 random), each after an idle gap and other traffic or a
+                      reset; every output beat's cycle against the timing model
 dd1_odd_sector        4,095 bauds (TKEEP 0x7F on TLAST) and other odd lengths
 dd2_full_rate         eight 4,096-baud sectors at one beat a cycle; no stall
 dd3_short_switch      40 back-to-back 136-baud sectors on one profile, then on two
@@ -190,7 +213,7 @@ Make targets
 ======================== ==================================================================
 target                   what runs
 ======================== ==================================================================
-``test-det``             the model self-test and the 24 runs of ``DET_RUNS`` and
+``test-det``             the model self-test and the 25 runs of ``DET_RUNS`` and
                          ``DET_RAND_RUNS`` in the simulator, two at a time
 ``test-det-known``       the runs of ``DET_KNOWN_RUNS``, which fail today (known
                          issues), outside CI
@@ -356,7 +379,8 @@ Results
 ``dd3_short_switch`` and ``rate_sweep``, which fail on the throughput and
 latency requirements only and run in ``make test-det-known``. The model
 and the RTL agree on every output beat, SECTOR_INFO and saturated count,
-register read and ``irq`` cycle in every run. The latency and input stall
+register read and ``irq`` cycle in every run, and in the ``alone`` run
+every output beat comes out in the cycle the timing model gives. The latency and input stall
 figures, with the runs that measure them, are in the datapath
 specification (Latency and throughput).
 

@@ -33,6 +33,7 @@ dv/det/tb/ous_det_in_if.sv
 dv/det/tb/ous_det_probe_if.sv
 dv/tb/ous_tb_pkg.sv
 dv/det/tb/ous_det_model_pkg.sv
+dv/det/tb/ous_det_timing_pkg.sv
 dv/det/tb/ous_det_tb_pkg.sv
 dv/chain/ous_chain_pkg.sv
 dv/chain/ous_chain_tb_top.sv

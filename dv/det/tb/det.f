@@ -9,5 +9,6 @@ dv/tb/ous_axis_if.sv
 dv/det/tb/ous_det_in_if.sv
 dv/det/tb/ous_det_probe_if.sv
 dv/det/tb/ous_det_model_pkg.sv
+dv/det/tb/ous_det_timing_pkg.sv
 dv/det/tb/ous_det_tb_pkg.sv
 dv/det/tb/ous_det_tb_top.sv

@@ -11,7 +11,7 @@ DET_JOBS ?= 2
 DET_RUNS := smoke:1 regs:2 random_len:3 random_dest:4 prof_switch:5 backpressure:6 \
 	long_stall:7 input_gaps:8 frame_err:9 invalid_prof:10 reset_mid:11 reset_pulse:35 \
 	reset_first:36 random:12 irq_status:13 dd1_odd_sector:21 dd2_full_rate:22 dd4_commit_midstream:24 \
-	dd5_reset_cut:25 dd6_first_bauds:26 dd7_empty_sector:27 dd8_tkeep_hole:28
+	dd5_reset_cut:25 dd6_first_bauds:26 dd7_empty_sector:27 dd8_tkeep_hole:28 alone:37
 DET_RAND_RUNS := random_init:31 random_init:32
 
 # Runs that fail today, listed in the known issues; outside CI until fixed

@@ -1,5 +1,15 @@
 // Monitors and scoreboard: every beat, every register read and irq against the model
 
+// Cycles of one sector's beats at the ports
+class ous_det_timing_record;
+  ous_det_sector sector;
+  int index;
+  longint accepted[$];
+  longint valid[$];
+  longint idle_cycles;
+  bit copied;
+endclass
+
 class ous_det_scoreboard;
   virtual ous_sys_if sys_vif;
   virtual ous_det_in_if in_vif;
@@ -68,6 +78,14 @@ class ous_det_scoreboard;
   bit keep_delivered;
   string delivered[$];
 
+  // Port cycles of every sector, kept for the tests that ask for them
+  bit keep_timing;
+  ous_det_timing_record timings[$];
+  ous_det_timing_record timing_of[ous_det_sector];
+  longint out_valid_cycles[$];
+  longint out_beat_first;
+  longint idle_since;
+
   // Replay dump
   int dump_fd;
   string done_lines[$];
@@ -100,6 +118,7 @@ class ous_det_scoreboard;
     latency_limit = 200;
     latency_check = 1'b0;
     keep_delivered = 1'b0;
+    keep_timing = 1'b0;
     dump_fd = 0;
     drop_all();
   endfunction
@@ -126,6 +145,10 @@ class ous_det_scoreboard;
     done_info.delete();
     done_sat.delete();
     done_lines.delete();
+    timing_of.delete();
+    out_valid_cycles.delete();
+    out_beat_first = -1;
+    idle_since = -1;
   endfunction
 
   function bit idle();
@@ -190,6 +213,8 @@ class ous_det_scoreboard;
     if (probe_vif.mon_cb.sec_done === 1'b1) sector_done();
 
     monitor_output();
+    if (!idle()) idle_since = -1;
+    else if (idle_since < 0) idle_since = cycle;
 
     // irq follows the registers one cycle after a read would
     if (sys_vif.mon_cb.irq !== irq_history[1])
@@ -394,6 +419,7 @@ class ous_det_scoreboard;
                             ));
     copies = ctl.copies;
     ctl.take(cycle, sector);
+    if (timing_of.exists(sector)) timing_of[sector].copied = ctl.copies != copies;
     if (sector.zero) hit("invalid-profile sector");
     else if (ctl.copies != copies) hit("set copied");
     else hit("set shared");
@@ -458,8 +484,12 @@ class ous_det_scoreboard;
       first_pending = 1'b0;
       sectors.push_back(open_sector);
       first_accept[open_sector] = cycle;
+      timing_of[open_sector] = new();
+      timing_of[open_sector].sector = open_sector;
+      timing_of[open_sector].idle_cycles = (idle_since >= 0) ? cycle - idle_since : -1;
     end
     open_sector.beats_in.push_back(b);
+    timing_of[open_sector].accepted.push_back(cycle);
     if ((!b.last && b.keep != '1) || (b.last && ((b.keep + 1) & b.keep) != 0)) frame_beats++;
     if (b.last) begin
       tlast_in_cycle[open_sector] = cycle;
@@ -512,6 +542,7 @@ class ous_det_scoreboard;
     b.user = out_vif.mon_cb.tuser;
     b.keep = out_vif.mon_cb.tkeep;
     b.last = out_vif.mon_cb.tlast;
+    if (out_vif.mon_cb.tvalid === 1'b1 && out_offered == null) out_beat_first = cycle;
 
     // A beat offered holds until it transfers, up to the edge that puts the
     // logic in reset
@@ -534,10 +565,12 @@ class ous_det_scoreboard;
     if (!(out_vif.mon_cb.tvalid === 1'b1 && out_vif.mon_cb.tready === 1'b1)) return;
     beats_out++;
     out_beats.push_back(b);
+    out_valid_cycles.push_back(out_beat_first);
     if (dump_fd != 0) $fdisplay(dump_fd, "O %s", b.image());
     if (b.last) begin
       compare_sector();
       out_beats.delete();
+      out_valid_cycles.delete();
       out_tlast_valid = -1;
     end
   endfunction
@@ -564,6 +597,14 @@ class ous_det_scoreboard;
     end
     what = $sformatf("sector %0d (%0d bauds, TDEST %0d)", sectors_out, sector.bauds,
                      sector.profile_index);
+    if (timing_of.exists(sector)) begin
+      if (keep_timing) begin
+        timing_of[sector].index = int'(sectors_out);
+        timing_of[sector].valid = out_valid_cycles;
+        timings.push_back(timing_of[sector]);
+      end
+      timing_of.delete(sector);
+    end
     sectors_out++;
     cover_sector(sector);
     if (keep_delivered) begin

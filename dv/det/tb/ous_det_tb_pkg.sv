@@ -2,6 +2,7 @@
 
 package ous_det_tb_pkg;
   import ous_det_model_pkg::*;
+  import ous_det_timing_pkg::*;
 
   `include "ous_det_defs.vh"
   `include "ous_det_regs.vh"

@@ -107,6 +107,7 @@ class ous_det_tests;
       "dd6_first_bauds": dd6_first_bauds();
       "dd7_empty_sector": dd7_empty_sector();
       "dd8_tkeep_hole": dd8_tkeep_hole();
+      "alone": alone();
       "replay": replay();
       default: known = 1'b0;
     endcase
@@ -875,6 +876,220 @@ class ous_det_tests;
     env.apb.read(OUS_DET_REG_STATUS, v);
     expect_true(v[OUS_DET_ST_FRAME_ERR], "FRAME_ERR set");
     expect_cover("hole in TKEEP on TLAST");
+  endtask
+
+  // A sector of `full_beats` beats of eight bauds and a TLAST beat of
+  // `tail_bauds`. TLAST with TKEEP 0xFF is built from the sector with TKEEP 0
+  // by dropping its empty beat.
+  function ous_det_sector_item framed_sector(int full_beats, int tail_bauds, int dest);
+    ous_det_sector_item item;
+    ous_det_beat last_beat;
+    if (tail_bauds < OUS_DET_LANES) return sector(OUS_DET_LANES * full_beats + tail_bauds, dest);
+    item = sector(OUS_DET_LANES * (full_beats + 1), dest);
+    void'(item.items.pop_back());
+    last_beat = item.items[item.items.size()-1].beat;
+    last_beat.last = 1'b1;
+    last_beat.user[OUS_DET_BAD_BIT] = item.in_bad;
+    return item;
+  endfunction
+
+  task wait_idle();
+    int waited;
+    waited = 0;
+    while (env.source.busy() || !env.sb.idle()) begin
+      @(negedge env.sys_vif.clk);
+      waited++;
+      if (waited > env.drain_limit) begin
+        ous_det_report::error(name, $sformatf("not idle after %0d cycles", waited));
+        break;
+      end
+    end
+  endtask
+
+  // Traffic before a sector alone: nothing, a few sectors, a back-to-back
+  // run under backpressure, a long sector, or a reset with the sets loaded
+  // again. Profiles 0 and 1 stay in the two sets, and 5 is never valid.
+  task alone_history(int kind);
+    bit [OUS_DET_TDEST_W-1:0] dests[$] = '{0, 1, 5};
+    case (kind)
+      0, 1, 2: ;
+      3, 4: begin
+        repeat ($urandom_range(3, 1)) begin
+          env.send(random_sector(dests));
+          env.source.push_gap($urandom_range(40));
+        end
+      end
+      5, 6: begin
+        if ($urandom_range(1)) env.sink.set_random(70, 5, 5, 60);
+        repeat ($urandom_range(12, 4)) env.send(random_sector(dests));
+      end
+      7: begin
+        env.sink.set_random(50);
+        env.send(sector($urandom_range(4384, 2000), $urandom_range(1)));
+      end
+      default: begin
+        env.reset($urandom_range(4, 1));
+        setup_profiles(2);
+        env.send(sector($urandom_range(300), 0));
+        env.send(sector($urandom_range(300), 1));
+      end
+    endcase
+    while (env.source.busy()) @(negedge env.sys_vif.clk);
+    env.sink.set_random(100);
+    wait_idle();
+  endtask
+
+  // Sectors alone after idle gaps and varied histories, every output beat's
+  // cycle against the timing model
+  task alone();
+    localparam int MaxBauds = 4384;
+    int table_lengths[$] = '{
+        0, 1, 7, 8, 16, 32, 33, 64, 128, 129, 160, 161, 200, 255, 256, 257, 288, 289, 384, 500,
+        1000, 4095, 4096, 4384
+    };
+    int plan_full[$];
+    int plan_tail[$];
+    string failures[$];
+    ous_det_timing timing;
+    int checked;
+    int beats_checked;
+    int late;
+    int latency_min;
+    int latency_max;
+    int gap_parity[2];
+    int tails[OUS_DET_LANES+1];
+
+    timing = new();
+    timing.self_check(failures);
+    foreach (failures[k]) ous_det_report::error(name, {"timing model: ", failures[k]});
+    expect_equal(failures.size(), 0, "timing model against the worked cycle counts");
+
+    // The latency cases with their usual TLAST, then every TLAST phase and
+    // TKEEP in the first two windows, then random lengths and TKEEP
+    foreach (table_lengths[k]) begin
+      plan_full.push_back(table_lengths[k] / OUS_DET_LANES);
+      plan_tail.push_back(table_lengths[k] % OUS_DET_LANES);
+    end
+    for (int full = 0; full < 2 * OUS_DET_WIN_BEATS; full++)
+      for (int n = 0; n <= OUS_DET_LANES; n++) begin
+        plan_full.push_back(full);
+        plan_tail.push_back(n);
+      end
+    for (int k = 0; k < 80; k++) begin
+      int full;
+      full = $urandom_range(MaxBauds / OUS_DET_LANES);
+      plan_full.push_back(full);
+      plan_tail.push_back($urandom_range(full == MaxBauds / OUS_DET_LANES ? 0 : OUS_DET_LANES));
+    end
+
+    setup_profiles(2);
+    env.send(sector($urandom_range(300), 0));
+    env.send(sector($urandom_range(300), 1));
+    wait_idle();
+    env.sb.keep_timing = 1'b1;
+    checked = 0;
+    beats_checked = 0;
+    late = 0;
+    latency_min = 1 << 30;
+    latency_max = 0;
+    gap_parity = '{0, 0};
+    foreach (tails[n]) tails[n] = 0;
+
+    while (plan_full.size() > 0) begin
+      int pick;
+      int full;
+      int n;
+      int dest;
+      int gap;
+      int errors;
+      int latency;
+      ous_det_sector_item item;
+      ous_det_timing_record record;
+      string what;
+
+      pick = $urandom_range(plan_full.size() - 1);
+      full = plan_full[pick];
+      n = plan_tail[pick];
+      plan_full.delete(pick);
+      plan_tail.delete(pick);
+
+      alone_history($urandom_range(9));
+      env.sb.timings.delete();
+      gap = $urandom_range(121);
+      env.cycles(gap);
+      dest = ($urandom_range(9) == 0) ? 5 : $urandom_range(1);
+      item = framed_sector(full, n, dest);
+      env.send(item);
+      wait_idle();
+
+      if (env.sb.timings.size() != 1) begin
+        ous_det_report::error(name, $sformatf("%0d sectors came out for one sent alone",
+                                              env.sb.timings.size()));
+        continue;
+      end
+      record = env.sb.timings[0];
+      what = $sformatf("sector %0d (%0d bauds, TLAST TKEEP 0x%02h, TDEST %0d, %0d idle cycles before)",
+                       record.index, record.sector.bauds, 8'((1 << n) - 1), dest,
+                       record.idle_cycles);
+      expect_true(record.idle_cycles > 0 && !record.copied && record.accepted.size() == full + 1 &&
+                  record.valid.size() == full + 1, {what, ": not sent alone"});
+      if (record.accepted.size() != full + 1 || record.valid.size() != full + 1) continue;
+      gap_parity[record.idle_cycles%2]++;
+      tails[n]++;
+
+      // One beat a cycle at the input
+      for (int m = 1; m <= full; m++) begin
+        checks++;
+        if (record.accepted[m] - record.accepted[0] != m) begin
+          ous_det_report::error(name, $sformatf("%s: input beat %0d accepted %0d cycles after the first, expected %0d",
+                                                what, m, record.accepted[m] - record.accepted[0], m));
+          break;
+        end
+      end
+
+      // Every output beat, relative to the TLAST input beat
+      timing.predict(full, n);
+      foreach (timing.problems[k]) ous_det_report::error(name, {"timing model: ", timing.problems[k]});
+      if (timing.beat_valid.size() != full + 1) continue;
+      latency = int'(record.valid[full] - record.accepted[full]);
+      if (latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+      checks++;
+      if (latency != timing.latency) begin
+        late++;
+        ous_det_report::error(name, $sformatf(
+                              "%s: TLAST out in cycle %0d, %0d cycles after TLAST in, expected %0d",
+                              what, record.valid[full], latency, timing.latency));
+      end
+      errors = 0;
+      foreach (record.valid[k]) begin
+        longint got;
+        longint want;
+        got  = record.valid[k] - record.accepted[full];
+        want = timing.beat_valid[k] - full;
+        beats_checked++;
+        checks++;
+        if (got != want) begin
+          errors++;
+          if (errors <= 2)
+            ous_det_report::error(name, $sformatf(
+                                  "%s: output beat %0d valid in cycle %0d, %0d cycles after TLAST in, expected %0d",
+                                  what, k, record.valid[k], got, want));
+        end
+      end
+      if (errors > 2)
+        ous_det_report::error(name, $sformatf("%s: %0d output beats off their cycle", what, errors));
+      checked++;
+    end
+    env.sb.keep_timing = 1'b0;
+
+    expect_equal(checked, table_lengths.size() + 2 * OUS_DET_WIN_BEATS * (OUS_DET_LANES + 1) + 80,
+                 "sectors alone checked");
+    expect_true(gap_parity[0] > 0 && gap_parity[1] > 0, "idle gaps of both parities");
+    foreach (tails[n]) expect_true(tails[n] > 0, $sformatf("TLAST with %0d bauds", n));
+    expect_true(env.sb.resets > 1, "resets between sectors alone");
+    $display("MEASURE %s: %0d sectors alone, %0d output beats checked, latency %0d to %0d cycles, %0d late or early",
+             name, checked, beats_checked, latency_min, latency_max, late);
   endtask
 
   // Replay of a stimulus file from the Python harness. APB writes and
