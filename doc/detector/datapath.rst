@@ -376,7 +376,10 @@ of a window is written to release it before the engine's forward pass after
 next waits.
 
 A window closed by the TLAST beat accepted in cycle ``x`` starts its
-backward pass in cycle ``x + 3``. A full last window (``S = Lp = 128``)
+backward pass in cycle ``x + 3`` unless the window before it on its engine
+holds it back. In a sector of seven windows, for example, window 6 shares
+its engine with window 0, and when the TLAST beat comes soon after beat 96
+it waits for window 0's first LIFO read. A full last window (``S = Lp = 128``)
 then writes its last LLRs in cycle ``x + 138`` when it is alone on its
 engine. When both slots of its engine's output buffer still hold windows,
 its forward pass waits for the older one's release, so its last LLRs come
@@ -398,7 +401,7 @@ the TLAST output beat is first valid, are given in the table below with the
 make target that measures them.
 
 ================================================ =======
-case (``make test-det``, run ``latency``)        cycles
+case (``make test-det-known``, run ``latency``)  cycles
 ================================================ =======
 empty sector alone                               6
 1 baud alone                                     16
@@ -415,6 +418,11 @@ empty sector alone                               6
 A sector of 160 bauds or more measures 162 cycles alone whether its last
 window is full (256, 384 or 4,096 bauds) or has 32 bauds or fewer, because
 the window before the last one then ends at the sector's end too.
+
+The ``alone`` run of ``make test-det`` sends each of these single sectors,
+every TLAST position and TKEEP in the first two windows and random
+lengths, each after an idle gap and some earlier traffic, and checks the
+cycle of every output beat against a cycle model of this specification.
 
 Under back-to-back input a sector also waits for the engines that earlier
 sectors still hold, so its latency depends on the lengths before it, and

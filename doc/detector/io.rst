@@ -76,7 +76,8 @@ phase     captured by, at offset                 window strobes
 
 After phase 15 the next window becomes the own one and the own one becomes
 the window before. A sector's first beat opens window 0 on a free engine
-and is captured at offset 5, so window 0 leaves offsets 0 to 4 unused. The
+when it has a baud (an empty sector has no window) and is captured at
+offset 5, so window 0 leaves offsets 0 to 4 unused. The
 beat that starts a window (phase 0 with at least one baud) pushes a window
 entry into the order FIFO with the window's engine.
 

@@ -205,7 +205,8 @@ windows. A window enters it when its forward pass starts, which raises
 ``eng_ob_valid`` if the buffer was empty, and the forward pass starts only
 while the buffer holds at most one window. ``eng_ob_*`` always show the head
 window. ``out_ob_release`` frees the head's slot and clears the read pointer,
-and a pop in the same cycle has no effect. The window behind the head, if
+and a pop in the same cycle has no effect. A forward pass that waits for
+the slot can start in the next cycle. The window behind the head, if
 any, becomes the head in the next cycle with the rows it has written so
 far, so ``eng_ob_rows`` can then step by more than one.
 
