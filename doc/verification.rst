@@ -978,7 +978,7 @@ printed as moved. Each run ends with a count line.
 table                 rows  killed proved waived failed
 ===================== ===== ====== ====== ====== ======
 front end             31    24     5      2      0
-detector              30    22     6      2      0
+detector              31    23     6      2      0
 ===================== ===== ====== ====== ====== ======
 
 The proofs are of three kinds. ``make mutant-prove ID=n METHOD=cells``
@@ -1040,8 +1040,15 @@ read by name after it. Front-end rows 19 to 24, 31 and 34 and detector row
 now does their job, with the fault unchanged: front-end row 8 takes the
 zone in the pending-close word, and detector row 3 resets both windows'
 valid bits of the output buffer. Rows 12, 23, 25, 28, 31 and 35 of the
-front end and 15, 26 and 28 of the detector have text that occurs more
-than once in their file, so they point at their exact line.
+front end and 15, 26, 28 and 32 of the detector have text that occurs
+more than once in their file, so they point at their exact line.
+
+Detector row 32 was written by hand, not drawn. It moves the forward
+start's half pointer in every cycle without a start, so a forward pass
+waits a cycle whenever the cycles since the engine's last forward start
+have the wrong parity. Only a check of the cycle each pass starts sees
+it: the engine bench's schedule model kills it in every run of
+``test-det-eng``, and so does the ``alone`` run of ``test-det``.
 
 A top-level row names the runs of its suite that kill it
 (``make mutants-find IDS=...`` runs the whole suite on a mutant and lists

@@ -196,9 +196,9 @@ Single targets: `make test-det`, `make test-det-eng`, `make test-det-in`,
 | bit-true model against the floating-point model at BER 1e-4 (target within 0.2 dB) | 0.00, 0.02 and 0.02 dB at PW50/T 1.6, 2.0 and 2.6 | `make study-det-ber` |
 | gain of PDNP over one class without prediction | 1.02, 1.32 and more than 7.4 dB at PW50/T 1.6, 2.0 and 2.6 | `make study-det-ber` |
 | chained run `ous_1r` into `ous_det`, 22 dB, PW50/T 2.0 | both blocks bit-exact against their models; BER 9.0e-6 (37 errors in 4,096,000 data bits) | `make test-chain-full` |
-| latency, TLAST in to TLAST out, output ready (target at most 200 cycles) | 162 cycles for any sector alone; no bound under back-to-back sectors, and up to 225 measured over 40 seeds of 40 random back-to-back sectors, missed | `make test-det`, `make test-det-known DET_KNOWN_RUNS="latency:15 ... latency:54"` |
+| latency, TLAST in to TLAST out, output ready (target at most 200 cycles) | at most 162 cycles for a sector alone, with every output beat in the cycle the timing model gives (392 sectors of 0 to 4,384 bauds); no bound under back-to-back sectors, and up to 225 measured over 40 seeds of 40 random back-to-back sectors, missed | `make test-det`, `make test-det-known DET_KNOWN_RUNS="latency:15 ... latency:54"` |
 | one input beat a cycle with the output ready (target for sectors of two windows or more) | no stall for back-to-back 4,096-baud sectors; shorter sectors stall, missed | `make test-det`, `make test-det-known` |
-| mutants | 30 rows: 22 killed, 6 proved equivalent again in the run, 2 waived as equivalent at the ports | `make mutants-det` |
+| mutants | 31 rows: 23 killed, 6 proved equivalent again in the run, 2 waived as equivalent at the ports | `make mutants-det` |
 
 The misses and the checks not yet run are in `doc/known_issues.rst`.
 
