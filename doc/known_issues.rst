@@ -277,3 +277,11 @@ Soft detector
   ``reset_mid`` and ``random_init``), which pass in the simulator. It is
   taken for a Verilator fault on the checker's generate-local slice, which
   has not been shown, and the detector's coverage is not measured.
+- At the top level only sectors sent alone are timed (the ``alone`` run).
+  A one-line fault of the read wait before the next backward pass, or of
+  the output buffer's room, moves output beats only when two short
+  sectors of one engine follow each other closely, as seven back-to-back
+  sectors of 16, 1, 1, 1, 1, 1 and 16 bauds do, and no top-level run
+  checks the cycles of such traffic. The engine bench's schedule model
+  (``make test-det-eng``) times every pass of every window in its random
+  traffic and fails on each of these faults.
