@@ -137,7 +137,7 @@ faults against the proofs and their checkers), `make targets-full` and
 | proofs | 9 of 9 pass: the packer's 5 tasks, the coast invariant, the zone banks, the staging and the output FIFO | `make formal` |
 | planted faults of the proofs | 10 of 10: each proof fails on its fault, and so does one of its bound checker's assertions in simulation (for bus writes to the live bank only in `make twin-ctl`, not in the top-level tests) | `make formal-twins` |
 | mutants | 31 rows: 24 killed, 5 proved equivalent again in the run, 2 waived as equivalent at the ports | `make mutants` |
-| CI | 868 checks passed, 0 failed, from a clean clone with an empty HOME: in 10 minutes 23 seconds on 8 cores (four targets at once), and in 34 minutes 59 seconds held to 2 of those cores by CPU affinity (one target at a time) | `make ci` |
+| CI | 870 checks passed, 0 failed, from a clean clone with an empty HOME: in 4 minutes 43 seconds on 8 cores (four targets at once), and in 19 minutes 49 seconds held to 2 of those cores by CPU affinity (one target at a time) | `make ci` |
 
 All target figures are at the requirements' 16 dB input SNR, with
 acquisition in front and LMS off. The loop gains and the acquisition
