@@ -63,8 +63,8 @@ table. Each sector of the run must be taken at one beat a cycle after an
 idle gap of 0 to 121 cycles, and each of its output beats must be first
 valid in exactly the cycle the model gives. The gaps are odd and even and
 the sectors before the gap vary (none, a few, a back-to-back run under
-backpressure, a long sector, a reset), so the state that earlier traffic
-leaves in the engines cannot move a beat unseen.
+backpressure, a long sector, a reset), so each timed sector meets the
+engines in a different state left by earlier traffic.
 
 Register timing
 ~~~~~~~~~~~~~~~
