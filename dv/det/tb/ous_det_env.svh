@@ -77,8 +77,9 @@ class ous_det_env;
     source.push_sector(sector);
   endfunction
 
-  // Until the source is empty, then until every sector has come out
-  task drain();
+  // Until the source is empty and every sector has come out, with no
+  // cycle after, so a test can time the idle gap that follows
+  task wait_idle();
     int waited;
     waited = 0;
     while (source.busy() || !sb.idle()) begin
@@ -95,6 +96,10 @@ class ous_det_env;
         break;
       end
     end
+  endtask
+
+  task drain();
+    wait_idle();
     cycles(16);
   endtask
 endclass

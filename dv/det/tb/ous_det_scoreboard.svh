@@ -78,7 +78,7 @@ class ous_det_scoreboard;
   bit keep_delivered;
   string delivered[$];
 
-  // Port cycles of every sector, kept for the tests that ask for them
+  // Port cycles of the sectors that start while keep_timing is set
   bit keep_timing;
   ous_det_timing_record timings[$];
   ous_det_timing_record timing_of[ous_det_sector];
@@ -484,12 +484,14 @@ class ous_det_scoreboard;
       first_pending = 1'b0;
       sectors.push_back(open_sector);
       first_accept[open_sector] = cycle;
-      timing_of[open_sector] = new();
-      timing_of[open_sector].sector = open_sector;
-      timing_of[open_sector].idle_cycles = (idle_since >= 0) ? cycle - idle_since : -1;
+      if (keep_timing) begin
+        timing_of[open_sector] = new();
+        timing_of[open_sector].sector = open_sector;
+        timing_of[open_sector].idle_cycles = (idle_since >= 0) ? cycle - idle_since : -1;
+      end
     end
     open_sector.beats_in.push_back(b);
-    timing_of[open_sector].accepted.push_back(cycle);
+    if (timing_of.exists(open_sector)) timing_of[open_sector].accepted.push_back(cycle);
     if ((!b.last && b.keep != '1) || (b.last && ((b.keep + 1) & b.keep) != 0)) frame_beats++;
     if (b.last) begin
       tlast_in_cycle[open_sector] = cycle;
@@ -598,11 +600,9 @@ class ous_det_scoreboard;
     what = $sformatf("sector %0d (%0d bauds, TDEST %0d)", sectors_out, sector.bauds,
                      sector.profile_index);
     if (timing_of.exists(sector)) begin
-      if (keep_timing) begin
-        timing_of[sector].index = int'(sectors_out);
-        timing_of[sector].valid = out_valid_cycles;
-        timings.push_back(timing_of[sector]);
-      end
+      timing_of[sector].index = int'(sectors_out);
+      timing_of[sector].valid = out_valid_cycles;
+      timings.push_back(timing_of[sector]);
       timing_of.delete(sector);
     end
     sectors_out++;

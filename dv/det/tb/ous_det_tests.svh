@@ -893,19 +893,6 @@ class ous_det_tests;
     return item;
   endfunction
 
-  task wait_idle();
-    int waited;
-    waited = 0;
-    while (env.source.busy() || !env.sb.idle()) begin
-      @(negedge env.sys_vif.clk);
-      waited++;
-      if (waited > env.drain_limit) begin
-        ous_det_report::error(name, $sformatf("not idle after %0d cycles", waited));
-        break;
-      end
-    end
-  endtask
-
   // Traffic before a sector alone: nothing, a few sectors, a back-to-back
   // run under backpressure, a long sector, or a reset with the sets loaded
   // again. Profiles 0 and 1 stay in the two sets, and 5 is never valid.
@@ -936,7 +923,7 @@ class ous_det_tests;
     endcase
     while (env.source.busy()) @(negedge env.sys_vif.clk);
     env.sink.set_random(100);
-    wait_idle();
+    env.wait_idle();
   endtask
 
   // Sectors alone after idle gaps and varied histories, every output beat's
@@ -985,7 +972,7 @@ class ous_det_tests;
     setup_profiles(2);
     env.send(sector($urandom_range(300), 0));
     env.send(sector($urandom_range(300), 1));
-    wait_idle();
+    env.wait_idle();
     env.sb.keep_timing = 1'b1;
     checked = 0;
     beats_checked = 0;
@@ -1020,7 +1007,7 @@ class ous_det_tests;
       dest = ($urandom_range(9) == 0) ? 5 : $urandom_range(1);
       item = framed_sector(full, n, dest);
       env.send(item);
-      wait_idle();
+      env.wait_idle();
 
       if (env.sb.timings.size() != 1) begin
         ous_det_report::error(name, $sformatf("%0d sectors came out for one sent alone",
